@@ -85,6 +85,32 @@ package pav_ec_pkg;
   } level_entry_t;
 
   // ---------------------------------------------------------------------------
+  // CABAC bins
+  // ---------------------------------------------------------------------------
+
+  localparam int CTX_COUNT = 399;  // ctxIdx 0..398 of frame coding
+  localparam int CTX_INDEX_W = 9;
+  localparam int CTX_INIT_TYPES = 4;  // I slices, then cabac_init_idc 0..2
+  localparam int CTX_INIT_TYPE_W = 2;
+  localparam logic [CTX_INDEX_W-1:0] CTX_TERMINATE = CTX_INDEX_W'(276);
+
+  // Binarizer to arithmetic coder, in bitstream order
+  typedef enum logic [2:0] {
+    BIN_DECISION  = 3'd0,  // context-coded with ctx_index
+    BIN_BYPASS    = 3'd1,
+    BIN_TERMINATE = 3'd2,  // value 1 flushes the coder
+    BIN_START     = 3'd3,  // coder initialization at the slice data and after pcm samples
+    BIN_ELEMENT   = 3'd4   // element passed through once the coder output before it is out
+  } bin_kind_e;
+
+  typedef struct packed {
+    bin_kind_e              kind;
+    logic                   value;
+    logic [CTX_INDEX_W-1:0] ctx_index;
+    element_t               element;
+  } bin_t;
+
+  // ---------------------------------------------------------------------------
   // Byte path
   // ---------------------------------------------------------------------------
 
