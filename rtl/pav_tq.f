@@ -11,6 +11,7 @@ rtl/tq/pav_tq_words.sv
 rtl/tq/pav_tq_datapath.sv
 rtl/tq/pav_tq_line.sv
 rtl/tq/pav_tq_block_bits.sv
+rtl/tq/pav_tq_cabac_bits.sv
 rtl/tq/pav_tq_length.sv
 rtl/tq/pav_tq_intra.sv
 rtl/tq/pav_tq_record.sv

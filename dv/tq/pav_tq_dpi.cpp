@@ -351,6 +351,50 @@ int tq_ref_length(int kind, int mb_type, int p_slice, int skip_run, int skip_all
   return int(bw.bit_count());
 }
 
+// CABAC length bound of section 7.5 for the same macroblock. The bin kinds do
+// not depend on the neighbours, so none are given.
+int tq_ref_cabac_length(int kind, int mb_type, int p_slice, int last, int skip_allowed,
+                        int intra16_mode, int chroma_mode, int qp_delta, const int *mvds,
+                        const int *levels) {
+  const int32_t *words   = reinterpret_cast<const int32_t *>(levels);
+  const bool     intra16 = (kind == kIntra16);
+  int            cbp_luma;
+  int            cbp_chroma;
+  patterns(kind, words, cbp_luma, cbp_chroma);
+  if (mb_type == 1 && skip_allowed && cbp_luma == 0 && cbp_chroma == 0) return 0;
+
+  static const MbType inter_types[] = {MbType::P_16X16, MbType::P_16X8, MbType::P_8X16,
+                                       MbType::P_8X8};
+  CabacMacroblock mb = {};
+  mb.type            = intra16 ? MbType::I_16X16 : inter_types[mb_type - 1];
+  mb.p_slice         = p_slice != 0;
+  mb.end_of_slice    = last != 0;
+  mb.intra16_mode    = intra16_mode;
+  mb.chroma_mode     = chroma_mode;
+  mb.cbp_luma        = cbp_luma;
+  mb.cbp_chroma      = cbp_chroma;
+  mb.qp_delta        = qp_delta;
+  for (int part = 0; part < 4; part++) {
+    mb.mvd_x[part] = mvds[2 * part];
+    mb.mvd_y[part] = mvds[2 * part + 1];
+  }
+  for (int scan = 0; scan < 16; scan++) mb.luma_dc[scan] = words[kWordLumaDc * kWordLevels + scan];
+  for (int raster = 0; raster < 16; raster++) {
+    const int word = kWordLumaAc + coding_index(raster & 3, raster >> 2);
+    for (int scan = 0; scan < 16; scan++) mb.luma[raster][scan] = words[word * kWordLevels + scan];
+  }
+  for (int comp = 0; comp < 2; comp++) {
+    for (int k = 0; k < 4; k++)
+      mb.chroma_dc[comp][k] = words[(comp ? kWordCrDc : kWordCbDc) * kWordLevels + k];
+    for (int block = 0; block < 4; block++)
+      for (int scan = 0; scan < 16; scan++)
+        mb.chroma_ac[comp][block][scan] =
+            words[((comp ? kWordCrAc : kWordCbAc) + block) * kWordLevels + scan];
+  }
+  const CabacNeighbour none;
+  return int(cabac_length_bound(cabac_macroblock_bins(mb, none, none, false)));
+}
+
 // Record the final neighbour counts of a macroblock: kind is its final coding
 // (P_Skip, I_PCM or the coded kind with its levels).
 void tq_ref_commit(int kind, int mb_x, int mb_y, const int *levels) {

@@ -60,6 +60,19 @@ module pav_tq_tb;
     input int levels[WORDS*16]
   );
 
+  import "DPI-C" function int tq_ref_cabac_length(
+    input int kind,
+    input int mb_type,
+    input int p_slice,
+    input int last,
+    input int skip_allowed,
+    input int intra16_mode,
+    input int chroma_mode,
+    input int qp_delta,
+    input int mvds[8],
+    input int levels[WORDS*16]
+  );
+
   import "DPI-C" function void tq_ref_commit(
     input int kind,
     input int mb_x,
@@ -386,6 +399,10 @@ module pav_tq_tb;
   int skip_run;
   bit p_slice;
   int lengths_checked;
+  int cabac_lengths_checked;
+  int cabac_length_max;
+  int cabac_recodes;
+  int cabac_last_checked;
   int length_zero_seen;
   int recodes;
   int recodes_qp0;
@@ -632,15 +649,24 @@ module pav_tq_tb;
       delta = qp - qp_pred;
       if (delta > 25) delta -= 52;
       if (delta < -26) delta += 52;
-      // Levels past the CAVLC clip under CABAC have no CAVLC code
-      expected_length = !cavlc ? -1 :
-          tq_ref_length(int'(kind), int'(decided.mb_type), int'(p_slice), skip_run,
-                        int'(decided.skip_allowed), mb_x, mb_y, intra16_mode, chroma_mode,
-                        int'(kind == KIND_INTRA16 || cbp_any != 0), delta, mvds, levels);
+      if (cavlc) begin
+        expected_length = tq_ref_length(
+            int'(kind), int'(decided.mb_type), int'(p_slice), skip_run,
+            int'(decided.skip_allowed), mb_x, mb_y, intra16_mode, chroma_mode,
+            int'(kind == KIND_INTRA16 || cbp_any != 0), delta, mvds, levels);
+      end else begin
+        expected_length = tq_ref_cabac_length(
+            int'(kind), int'(decided.mb_type), int'(p_slice),
+            int'((mb_x == PIC_MBS_X - 1) && (mb_y == PIC_MBS_Y - 1)), int'(decided.skip_allowed),
+            intra16_mode, chroma_mode, (kind == KIND_INTRA16 || cbp_any != 0) ? delta : 0, mvds,
+            levels);
+        if (expected_length > cabac_length_max) cabac_length_max = expected_length;
+        cabac_lengths_checked++;
+        if ((mb_x == PIC_MBS_X - 1) && (mb_y == PIC_MBS_Y - 1)) cabac_last_checked++;
+      end
       limit = ($urandom_range(0, 4) == 0) ? $urandom_range(1, expected_length + 40) :
           IPCM_LIMIT_RESET;
-      if (!cavlc) limit = 16'hFFFF;
-      if (cavlc) begin
+      begin
         checks++;
         lengths_checked++;
         if (int'(decision.length_bits) != expected_length)
@@ -668,6 +694,7 @@ module pav_tq_tb;
         final_kind      = KIND_PCM;
         recodes++;
         if (qp == 0 && limit == IPCM_LIMIT_RESET) recodes_qp0++;
+        if (!cavlc) cabac_recodes++;
       end
       decision.redecide_valid <= 1'b1;
       decision.redecision     <= decided;
@@ -938,6 +965,10 @@ module pav_tq_tb;
     clipped_levels     = 0;
     large_levels       = 0;
     lengths_checked    = 0;
+    cabac_lengths_checked = 0;
+    cabac_length_max   = 0;
+    cabac_recodes      = 0;
+    cabac_last_checked = 0;
     length_zero_seen   = 0;
     recodes            = 0;
     recodes_qp0        = 0;
@@ -1018,6 +1049,9 @@ module pav_tq_tb;
     if (length_zero_seen == 0) fail("no P_L0_16x16 of length 0");
     if (recodes == 0) fail("no macroblock re-coded as I_PCM");
     if (recodes_qp0 == 0) fail("no macroblock at QP 0 over the I_PCM limit");
+    if (cabac_lengths_checked == 0) fail("no CABAC length bound checked");
+    if (cabac_recodes == 0) fail("no macroblock re-coded as I_PCM under CABAC");
+    if (cabac_last_checked == 0) fail("no CABAC bound of a last macroblock checked");
     if (resets == 0) fail("no reset in mid-macroblock");
     $display("  macroblocks: inter %0d, intra 16x16 %0d, I_PCM %0d, P_Skip %0d; %0d checks",
              mb_count[KIND_INTER], mb_count[KIND_INTRA16], mb_count[KIND_PCM], mb_count[KIND_SKIP],
@@ -1028,6 +1062,8 @@ module pav_tq_tb;
              large_levels);
     $display("  lengths checked: %0d, length 0: %0d, re-coded as I_PCM: %0d (%0d at QP 0)",
              lengths_checked, length_zero_seen, recodes, recodes_qp0);
+    $display("  CABAC bounds checked: %0d (last macroblock %0d), largest %0d, re-coded as I_PCM: %0d",
+             cabac_lengths_checked, cabac_last_checked, cabac_length_max, cabac_recodes);
     $display("  cycles per macroblock, worst case: intra 16x16 %0d, inter %0d, I_PCM re-coding %0d (budget %0d)",
              max_cycles[KIND_INTRA16], max_cycles[KIND_INTER], max_recode, BUDGET);
     if (max_cycles[KIND_INTRA16] > BUDGET || max_cycles[KIND_INTER] > BUDGET)

@@ -14,7 +14,7 @@ TQ_EC_FILES := $(addprefix $(RTL)/ec/,pav_ec_pkg.sv pav_ec_nc.sv pav_ec_coeff_to
                pav_ec_total_zeros_tab.sv pav_ec_run_before_tab.sv pav_ec_cbp_tab.sv)
 TQ_FILES := -f $(RTL)/pav_common.f -f $(RTL)/pav_sram_models.f $(TQ_EC_FILES) -f $(RTL)/pav_tq.f \
             dv/tq/pav_tq_tb.sv dv/tq/pav_tq_dpi.cpp dv/model/pav_transform.cpp dv/model/pav_intra.cpp \
-            dv/model/pav_cavlc.cpp
+            dv/model/pav_cavlc.cpp dv/model/pav_cabac.cpp
 
 .PHONY: test-tq
 test-tq:

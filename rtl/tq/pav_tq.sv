@@ -653,6 +653,8 @@ module pav_tq
       .word_index      (dp_word_index),
       .word_data       (dp_word_data),
       .request         (length_request),
+      .cabac           (!clip_levels),
+      .last_mb         (mb.last_in_frame),
       .p_slice         (p_slice),
       .skip_run        (skip_run),
       .mb_type         (dec_type),

@@ -1,7 +1,11 @@
 // -----------------------------------------------------------------------------
 // pav_tq_length.sv
-// CAVLC length of a macroblock for the I_PCM check
+// Macroblock length for the I_PCM check, CAVLC or CABAC
 // -----------------------------------------------------------------------------
+
+// Under CABAC the length is the bound of the encoder specification: 6 per
+// context-coded bin, 1 per bypass bin and per terminate bin of value 0, 10 for
+// the end_of_slice_flag of the last macroblock.
 
 module pav_tq_length
   import pav_tq_pkg::*;
@@ -25,6 +29,8 @@ module pav_tq_length
 
     // Header fields, stable from request to done
     input  logic                                             request,
+    input  logic                                             cabac,
+    input  logic                                             last_mb,
     input  logic                                             p_slice,
     input  logic                   [pav_pkg::MB_INDEX_W-1:0] skip_run,
     input  pav_pkg::mb_type_e                                mb_type,
@@ -52,6 +58,11 @@ module pav_tq_length
   localparam int GROUP_CHROMA_DC = 5;
   localparam int GROUP_CHROMA_AC = 6;
   localparam int P_INTRA_OFFSET = 5;
+  localparam int CABAC_BLOCK_W = 12;
+  localparam int CONTEXT_BITS = 6;
+  localparam int FLUSH_BITS = 10;
+  localparam int MVD_PREFIX_MAX = 9;  // uCoff of mvd
+  localparam int QP_DELTA_MAP_W = 7;  // mapped mb_qp_delta up to 52
 
   // ---------------------------------------------------------------------------
   // Exp-Golomb lengths, clause 9.1
@@ -102,6 +113,26 @@ module pav_tq_length
       .out_trailing_ones(block_trailing),
       .out_bits         (block_bits),
       .busy             (blocks_busy)
+  );
+
+  logic                     cabac_block_valid;
+  logic [ WORD_INDEX_W-1:0] cabac_block_word;
+  logic [CABAC_BLOCK_W-1:0] cabac_block_bits;
+  logic                     cabac_blocks_busy;
+
+  pav_tq_cabac_bits #(
+      .BOUND_W(CABAC_BLOCK_W)
+  ) u_cabac_bits (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .luma_ac_only(luma_ac_only),
+      .in_valid    (word_valid),
+      .in_word     (word_index),
+      .in_levels   (word_data),
+      .out_valid   (cabac_block_valid),
+      .out_word    (cabac_block_word),
+      .out_bits    (cabac_block_bits),
+      .busy        (cabac_blocks_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -157,22 +188,26 @@ module pav_tq_length
   // ---------------------------------------------------------------------------
   // Bits per group of blocks that coded_block_pattern switches together
   // ---------------------------------------------------------------------------
-  logic [GROUP_BITS_W-1:0] group_bits  [GROUPS];
-  logic [             2:0] token_group;
-
-  always_comb begin
+  function automatic logic [2:0] word_group(input logic [WORD_INDEX_W-1:0] word);
     logic [1:0] quadrant;
-    quadrant = 2'((token_word - WORD_INDEX_W'(pav_pkg::SYN_LUMA_AC0)) >> 2);
-    if (token_word == WORD_INDEX_W'(pav_pkg::SYN_LUMA_DC)) begin
-      token_group = 3'(GROUP_LUMA_DC);
-    end else if (token_word < WORD_INDEX_W'(pav_pkg::SYN_CB_DC)) begin
-      token_group = 3'(GROUP_QUADRANT0) + 3'(quadrant);
-    end else if (token_word < WORD_INDEX_W'(pav_pkg::SYN_CB_AC0)) begin
-      token_group = 3'(GROUP_CHROMA_DC);
-    end else begin
-      token_group = 3'(GROUP_CHROMA_AC);
+    quadrant = 2'((word - WORD_INDEX_W'(pav_pkg::SYN_LUMA_AC0)) >> 2);
+    if (word == WORD_INDEX_W'(pav_pkg::SYN_LUMA_DC)) begin
+      return 3'(GROUP_LUMA_DC);
+    end else if (word < WORD_INDEX_W'(pav_pkg::SYN_CB_DC)) begin
+      return 3'(GROUP_QUADRANT0) + 3'(quadrant);
+    end else if (word < WORD_INDEX_W'(pav_pkg::SYN_CB_AC0)) begin
+      return 3'(GROUP_CHROMA_DC);
     end
-  end
+    return 3'(GROUP_CHROMA_AC);
+  endfunction
+
+  logic [GROUP_BITS_W-1:0] group_bits      [GROUPS];
+  logic [GROUP_BITS_W-1:0] cabac_group_bits[GROUPS];
+  logic [             2:0] token_group;
+  logic [             2:0] cabac_group;
+
+  assign token_group = word_group(token_word);
+  assign cabac_group = word_group(cabac_block_word);
 
   always_ff @(posedge clk) begin
     if (!rst_n || mb_start) begin
@@ -183,6 +218,15 @@ module pav_tq_length
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || mb_start) begin
+      cabac_group_bits <= '{default: '0};
+    end else if (cabac_block_valid) begin
+      cabac_group_bits[cabac_group] <= cabac_group_bits[cabac_group] +
+          GROUP_BITS_W'(cabac_block_bits);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Header elements and the sum, once every block has landed
   // ---------------------------------------------------------------------------
@@ -190,7 +234,7 @@ module pav_tq_length
   logic sum_go;
   logic sum_valid;
 
-  assign sum_go = pending && !blocks_busy && !token_valid;
+  assign sum_go = pending && !blocks_busy && !token_valid && !cabac_blocks_busy;
 
   logic        intra16;
   logic [ 5:0] cbp_pattern;
@@ -242,6 +286,55 @@ module pav_tq_length
         (kind == pav_pkg::MB_P_8X16) || (kind == pav_pkg::MB_P_8X8);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // CABAC header bins
+  // ---------------------------------------------------------------------------
+  function automatic logic [LENGTH_W-1:0] mvd_bound(input logic signed [pav_pkg::MVD_W-1:0] mvd);
+    logic [pav_pkg::MVD_W-1:0] magnitude;
+    logic [  pav_pkg::MVD_W:0] suffix_code;
+    logic [               3:0] top;
+    logic [      LENGTH_W-1:0] bound;
+    magnitude = mvd[pav_pkg::MVD_W-1] ? pav_pkg::MVD_W'(-mvd) : pav_pkg::MVD_W'(mvd);
+    if (magnitude < pav_pkg::MVD_W'(MVD_PREFIX_MAX)) begin
+      bound = LENGTH_W'(CONTEXT_BITS) * (LENGTH_W'(magnitude) + 1'b1);
+    end else begin
+      // EG3 suffix of magnitude - 9 has 2 * floor(log2(magnitude - 1)) - 2 bins
+      suffix_code = (pav_pkg::MVD_W + 1)'(magnitude) - 1'b1;
+      top = '0;
+      for (int bit_index = 0; bit_index <= pav_pkg::MVD_W; bit_index++) begin
+        if (suffix_code[bit_index]) begin
+          top = 4'(bit_index);
+        end
+      end
+      bound = LENGTH_W'(CONTEXT_BITS * MVD_PREFIX_MAX) + LENGTH_W'({top, 1'b0}) - LENGTH_W'(2);
+    end
+    if (magnitude != '0) begin
+      bound = bound + 1'b1;
+    end
+    return bound;
+  endfunction
+
+  logic [LENGTH_W-1:0] cabac_type_bins;
+
+  // mb_skip_flag, mb_type and sub_mb_type in context-coded bins, the terminate
+  // bin of an I_16x16 type counted apart
+  always_comb begin
+    cabac_type_bins = '0;
+    if (mb_type_inter(mb_type)) begin
+      cabac_type_bins = (mb_type == pav_pkg::MB_P_8X8) ? LENGTH_W'(7) : LENGTH_W'(3);
+    end else if (intra16) begin
+      cabac_type_bins = (cbp_chroma != '0) ? LENGTH_W'(6) : LENGTH_W'(5);
+    end else begin
+      cabac_type_bins = LENGTH_W'(1);
+    end
+    if (p_slice && !mb_type_inter(mb_type)) begin
+      cabac_type_bins = cabac_type_bins + 1'b1;
+    end
+    if (p_slice) begin
+      cabac_type_bins = cabac_type_bins + 1'b1;
+    end
+  end
+
   logic [LENGTH_W-1:0] residual_sum;
   logic [LENGTH_W-1:0] header_sum;
   logic                zero_length;
@@ -249,21 +342,55 @@ module pav_tq_length
   always_ff @(posedge clk) begin
     logic [LENGTH_W-1:0] residual;
     logic [LENGTH_W-1:0] header;
-    residual = '0;
+    logic [LENGTH_W-1:0] cabac_residual;
+    logic [LENGTH_W-1:0] cabac_header;
+    logic [LENGTH_W-1:0] context_bins;
+    logic [QP_DELTA_MAP_W-1:0] delta_code;
+    residual       = '0;
+    cabac_residual = '0;
     for (int quadrant = 0; quadrant < 4; quadrant++) begin
       if (cbp_luma[quadrant]) begin
         residual = residual + LENGTH_W'(group_bits[GROUP_QUADRANT0+quadrant]);
+        cabac_residual = cabac_residual + LENGTH_W'(cabac_group_bits[GROUP_QUADRANT0+quadrant]);
       end
     end
     if (intra16) begin
-      residual = residual + LENGTH_W'(group_bits[GROUP_LUMA_DC]);
+      residual       = residual + LENGTH_W'(group_bits[GROUP_LUMA_DC]);
+      cabac_residual = cabac_residual + LENGTH_W'(cabac_group_bits[GROUP_LUMA_DC]);
     end
     if (cbp_chroma != '0) begin
-      residual = residual + LENGTH_W'(group_bits[GROUP_CHROMA_DC]);
+      residual       = residual + LENGTH_W'(group_bits[GROUP_CHROMA_DC]);
+      cabac_residual = cabac_residual + LENGTH_W'(cabac_group_bits[GROUP_CHROMA_DC]);
     end
     if (cbp_chroma == 2'd2) begin
-      residual = residual + LENGTH_W'(group_bits[GROUP_CHROMA_AC]);
+      residual       = residual + LENGTH_W'(group_bits[GROUP_CHROMA_AC]);
+      cabac_residual = cabac_residual + LENGTH_W'(cabac_group_bits[GROUP_CHROMA_AC]);
     end
+
+    // Context-coded header bins, then the bypass and terminate bins
+    context_bins = cabac_type_bins;
+    if (intra16) begin
+      context_bins = context_bins +
+          ((chroma_mode == pav_pkg::chroma_mode_e'(0)) ? LENGTH_W'(1) :
+           (chroma_mode == pav_pkg::chroma_mode_e'(1)) ? LENGTH_W'(2) : LENGTH_W'(3));
+    end else begin
+      context_bins = context_bins + ((cbp_chroma == '0) ? LENGTH_W'(5) : LENGTH_W'(6));
+    end
+    delta_code = qp_delta[pav_pkg::QP_DELTA_W-1] ? QP_DELTA_MAP_W'(-{qp_delta, 1'b0}) :
+        (qp_delta == '0) ? '0 : QP_DELTA_MAP_W'({qp_delta, 1'b0} - 1'b1);
+    if (qp_delta_present) begin
+      context_bins = context_bins + LENGTH_W'(delta_code) + 1'b1;
+    end
+    cabac_header = LENGTH_W'(CONTEXT_BITS) * context_bins;
+    for (int part = 0; part < 4; part++) begin
+      if (3'(part) < partitions) begin
+        cabac_header = cabac_header + mvd_bound(mvds[part].x) + mvd_bound(mvds[part].y);
+      end
+    end
+    if (intra16) begin
+      cabac_header = cabac_header + 1'b1;
+    end
+    cabac_header = cabac_header + (last_mb ? LENGTH_W'(FLUSH_BITS) : LENGTH_W'(1));
 
     header = LENGTH_W'(ue_length(type_value));
     if (p_slice) begin
@@ -288,8 +415,8 @@ module pav_tq_length
       header = header + LENGTH_W'(se_length(16'(qp_delta)));
     end
 
-    residual_sum <= residual;
-    header_sum   <= header;
+    residual_sum <= cabac ? cabac_residual : residual;
+    header_sum   <= cabac ? cabac_header : header;
     zero_length  <= (mb_type == pav_pkg::MB_P_16X16) && skip_allowed && (cbp_pattern == '0);
   end
 
