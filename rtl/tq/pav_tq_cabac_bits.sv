@@ -68,10 +68,10 @@ module pav_tq_cabac_bits
   // ---------------------------------------------------------------------------
   logic                    a_valid;
   logic [WORD_INDEX_W-1:0] a_word;
-  logic [       POS_W-1:0] a_final;
-  logic [       POS_W-1:0] a_first;
+  logic                    a_ac;
+  logic                    a_chroma_dc;
   logic [  BLOCK_SIZE-1:0] a_nonzero;
-  logic [    WEIGHT_W-1:0] a_weight  [BLOCK_SIZE];
+  logic [    WEIGHT_W-1:0] a_weight    [BLOCK_SIZE];
 
   always_ff @(posedge clk) begin
     for (int pos = 0; pos < BLOCK_SIZE; pos++) begin
@@ -81,18 +81,11 @@ module pav_tq_cabac_bits
       a_weight[pos]  <= (level != '0) ? level_weight(level) : '0;
     end
     a_word <= in_word;
-    if ((in_word == WORD_INDEX_W'(pav_pkg::SYN_CB_DC)) ||
-        (in_word == WORD_INDEX_W'(pav_pkg::SYN_CR_DC))) begin
-      a_first <= '0;
-      a_final <= POS_W'(CHROMA_DC_LAST);
-    end else if ((in_word >= WORD_INDEX_W'(pav_pkg::SYN_CB_AC0)) ||
-                 (luma_ac_only && (in_word >= WORD_INDEX_W'(pav_pkg::SYN_LUMA_AC0)))) begin
-      a_first <= POS_W'(1);
-      a_final <= POS_W'(BLOCK_SIZE - 1);
-    end else begin
-      a_first <= '0;
-      a_final <= POS_W'(BLOCK_SIZE - 1);
-    end
+    a_chroma_dc <= (in_word == WORD_INDEX_W'(pav_pkg::SYN_CB_DC)) ||
+        (in_word == WORD_INDEX_W'(pav_pkg::SYN_CR_DC));
+    a_ac <= (in_word >= WORD_INDEX_W'(pav_pkg::SYN_CB_AC0)) ||
+        (luma_ac_only && (in_word >= WORD_INDEX_W'(pav_pkg::SYN_LUMA_AC0)) &&
+         (in_word < WORD_INDEX_W'(pav_pkg::SYN_CB_DC)));
   end
 
   // ---------------------------------------------------------------------------
@@ -106,20 +99,24 @@ module pav_tq_cabac_bits
   always_ff @(posedge clk) begin
     logic [SUM_W-1:0] sum;
     logic [POS_W-1:0] highest;
+    logic [POS_W-1:0] final_pos;
+    logic [POS_W-1:0] first_pos;
     logic             coded;
     logic [  POS_W:0] significant;
     logic [  POS_W:0] last;
-    sum     = '0;
-    highest = '0;
-    coded   = 1'b0;
-    last    = '0;
+    sum       = '0;
+    highest   = '0;
+    coded     = 1'b0;
+    last      = '0;
+    final_pos = a_chroma_dc ? POS_W'(CHROMA_DC_LAST) : POS_W'(BLOCK_SIZE - 1);
+    first_pos = a_ac ? POS_W'(1) : '0;
     for (int pos = 0; pos < BLOCK_SIZE; pos++) begin
       sum = sum + SUM_W'(a_weight[pos]);
       if (a_nonzero[pos]) begin
         highest = POS_W'(pos);
         coded   = 1'b1;
         // last_significant_coeff_flag follows every level but one at the final position
-        if (POS_W'(pos) != a_final) begin
+        if (POS_W'(pos) != final_pos) begin
           last = last + 1'b1;
         end
       end
@@ -127,10 +124,10 @@ module pav_tq_cabac_bits
     // significant_coeff_flag up to the last level, never at the final position
     if (!coded) begin
       significant = '0;
-    end else if (highest == a_final) begin
-      significant = (POS_W + 1)'(a_final) - (POS_W + 1)'(a_first);
+    end else if (highest == final_pos) begin
+      significant = (POS_W + 1)'(final_pos) - (POS_W + 1)'(first_pos);
     end else begin
-      significant = (POS_W + 1)'(highest) - (POS_W + 1)'(a_first) + 1'b1;
+      significant = (POS_W + 1)'(highest) - (POS_W + 1)'(first_pos) + 1'b1;
     end
     b_levels <= sum;
     b_map    <= significant + last;

@@ -231,10 +231,12 @@ module pav_tq_length
   // Header elements and the sum, once every block has landed
   // ---------------------------------------------------------------------------
   logic pending;
+  logic primed;
   logic sum_go;
   logic sum_valid;
 
-  assign sum_go = pending && !blocks_busy && !token_valid && !cabac_blocks_busy;
+  // The CABAC header stage samples the fields a cycle after the request
+  assign sum_go = pending && primed && !blocks_busy && !token_valid && !cabac_blocks_busy;
 
   logic        intra16;
   logic [ 5:0] cbp_pattern;
@@ -335,6 +337,39 @@ module pav_tq_length
     end
   end
 
+  // Vector differences and context-coded bins a cycle ahead of the sum
+  logic [LENGTH_W-1:0] cabac_vector_bits;
+  logic [LENGTH_W-1:0] cabac_context_bins;
+
+  always_ff @(posedge clk) begin
+    logic [LENGTH_W-1:0] vector_bits;
+    logic [LENGTH_W-1:0] context_bins;
+    logic [QP_DELTA_MAP_W-1:0] delta_code;
+    vector_bits = '0;
+    for (int part = 0; part < 4; part++) begin
+      if (3'(part) < partitions) begin
+        vector_bits = vector_bits + mvd_bound(mvds[part].x) + mvd_bound(mvds[part].y);
+      end
+    end
+
+    context_bins = cabac_type_bins;
+    if (intra16) begin
+      context_bins = context_bins +
+          ((chroma_mode == pav_pkg::chroma_mode_e'(0)) ? LENGTH_W'(1) :
+           (chroma_mode == pav_pkg::chroma_mode_e'(1)) ? LENGTH_W'(2) : LENGTH_W'(3));
+    end else begin
+      context_bins = context_bins + ((cbp_chroma == '0) ? LENGTH_W'(5) : LENGTH_W'(6));
+    end
+    delta_code = qp_delta[pav_pkg::QP_DELTA_W-1] ? QP_DELTA_MAP_W'(-{qp_delta, 1'b0}) :
+        (qp_delta == '0) ? '0 : QP_DELTA_MAP_W'({qp_delta, 1'b0} - 1'b1);
+    if (qp_delta_present) begin
+      context_bins = context_bins + LENGTH_W'(delta_code) + 1'b1;
+    end
+
+    cabac_vector_bits  <= vector_bits;
+    cabac_context_bins <= context_bins;
+  end
+
   logic [LENGTH_W-1:0] residual_sum;
   logic [LENGTH_W-1:0] header_sum;
   logic                zero_length;
@@ -344,8 +379,6 @@ module pav_tq_length
     logic [LENGTH_W-1:0] header;
     logic [LENGTH_W-1:0] cabac_residual;
     logic [LENGTH_W-1:0] cabac_header;
-    logic [LENGTH_W-1:0] context_bins;
-    logic [QP_DELTA_MAP_W-1:0] delta_code;
     residual       = '0;
     cabac_residual = '0;
     for (int quadrant = 0; quadrant < 4; quadrant++) begin
@@ -367,26 +400,8 @@ module pav_tq_length
       cabac_residual = cabac_residual + LENGTH_W'(cabac_group_bits[GROUP_CHROMA_AC]);
     end
 
-    // Context-coded header bins, then the bypass and terminate bins
-    context_bins = cabac_type_bins;
-    if (intra16) begin
-      context_bins = context_bins +
-          ((chroma_mode == pav_pkg::chroma_mode_e'(0)) ? LENGTH_W'(1) :
-           (chroma_mode == pav_pkg::chroma_mode_e'(1)) ? LENGTH_W'(2) : LENGTH_W'(3));
-    end else begin
-      context_bins = context_bins + ((cbp_chroma == '0) ? LENGTH_W'(5) : LENGTH_W'(6));
-    end
-    delta_code = qp_delta[pav_pkg::QP_DELTA_W-1] ? QP_DELTA_MAP_W'(-{qp_delta, 1'b0}) :
-        (qp_delta == '0) ? '0 : QP_DELTA_MAP_W'({qp_delta, 1'b0} - 1'b1);
-    if (qp_delta_present) begin
-      context_bins = context_bins + LENGTH_W'(delta_code) + 1'b1;
-    end
-    cabac_header = LENGTH_W'(CONTEXT_BITS) * context_bins;
-    for (int part = 0; part < 4; part++) begin
-      if (3'(part) < partitions) begin
-        cabac_header = cabac_header + mvd_bound(mvds[part].x) + mvd_bound(mvds[part].y);
-      end
-    end
+    // Context-coded bins, then the bypass and terminate bins
+    cabac_header = LENGTH_W'(CONTEXT_BITS) * cabac_context_bins + cabac_vector_bits;
     if (intra16) begin
       cabac_header = cabac_header + 1'b1;
     end
@@ -424,12 +439,14 @@ module pav_tq_length
     if (!rst_n) begin
       token_valid <= 1'b0;
       pending     <= 1'b0;
+      primed      <= 1'b0;
       sum_valid   <= 1'b0;
       done        <= 1'b0;
     end else begin
       token_valid <= block_valid;
       sum_valid   <= sum_go;
       done        <= sum_valid;
+      primed      <= pending && !sum_go;
       if (request) begin
         pending <= 1'b1;
       end else if (sum_go) begin
