@@ -11,7 +11,7 @@ COV_MINIMUM  := 90
 COV_OPTIONS  := --coverage-line --coverage-user $(CURDIR)/dv/coverage/pav_cov_file.cpp
 COV_SECTIONS := Exclusions "Lines and branches" "Cover points" "Largest uncovered regions"
 
-.PHONY: coverage coverage-runs
+.PHONY: coverage
 
 # Tests that coverage runs again, by default those of make test
 COV_TESTS ?= $(UNIT_TESTS)
@@ -23,7 +23,7 @@ COV_TESTS ?= $(UNIT_TESTS)
 coverage:
 	rm -rf $(COV_BUILD)/run $(COV_BUILD)/annotated $(COV_DATA) coverage.dat
 	mkdir -p $(COV_DATA)
-	$(MAKE) --no-print-directory coverage-runs
+	$(MAKE) --no-print-directory $(addprefix coverage-run-,$(COV_TESTS))
 	@ls $(COV_DATA)/*.dat > /dev/null 2>&1 || { echo "FAIL coverage: no database"; exit 1; }
 	@for file in $(COV_DATA)/*.dat; do [ -s $$file ] || { echo "FAIL coverage: empty $$file"; exit 1; }; done
 	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_DATA)/*.dat
@@ -35,8 +35,6 @@ coverage:
 	  for section in $(COV_SECTIONS); do grep -qx "$$section" $(COV_BUILD)/report.txt || \
 	    { echo "FAIL coverage: report has no section $$section"; exit 1; }; done; \
 	  exit $$status
-
-coverage-runs: $(addprefix coverage-run-,$(COV_TESTS))
 
 coverage-run-%:
 	mkdir -p $(COV_BUILD)/run/$*
