@@ -58,9 +58,9 @@ test-top       register map, push rules, queues, interrupt, resets, races
 ============== =================================================================
 
 ``make test-model-ffmpeg-cabac`` decodes the model's CABAC streams (I and P
-at QP 0, 26 and 51, I_PCM, P_Skip runs, escape codes) with ffmpeg against the
-reconstruction. It is not part of ``make test``, because the model does not
-yet hold the standard's CABAC tables.
+at QP 0, 26 and 51, I_PCM inside a slice, P_Skip runs, escape codes,
+cabac_zero_words, CBR with forced macroblocks and filler) with ffmpeg against
+the reconstruction. It is part of ``make test``.
 
 3. Top-level cases
 ==================

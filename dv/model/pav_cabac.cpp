@@ -5,19 +5,8 @@
 #include "pav_model.h"
 
 #include <cstdlib>
-#include <stdexcept>
 
 namespace pav_model {
-
-// -----------------------------------------------------------------------------
-// Tables of the standard
-// -----------------------------------------------------------------------------
-// Tables 9-12 to 9-23, 9-44 and 9-45 of the standard are not entered yet, so every
-// CABAC encode without tables of its own stops here.
-const CabacTables &standard_cabac_tables() {
-  throw std::runtime_error(
-      "CABAC tables 9-12 to 9-23, 9-44 and 9-45 of the standard are not entered in the model");
-}
 
 // -----------------------------------------------------------------------------
 // Context initialization, clause 9.3.1.1

@@ -712,6 +712,22 @@ void FrameCoder::code_macroblock(int mb_x, int mb_y, BitWriter &slice) {
     previous_delta_ = has_delta && qp_delta != 0;
   }
 
+  if (work.type != MbType::P_SKIP && work.type != MbType::I_PCM) {
+    const bool intra16 = work.type == MbType::I_16X16;
+    for (int k = 0; k < 16; k++) {
+      if (intra16) record.largest_level = std::max(record.largest_level, std::abs(work.luma_dc[k]));
+      if (((work.cbp_luma >> (2 * (k >> 3) + ((k & 3) >> 1))) & 1) == 0) continue;
+      for (int scan = intra16 ? 1 : 0; scan < 16; scan++)
+        record.largest_level = std::max(record.largest_level, std::abs(work.luma[k][scan]));
+    }
+    for (int component = 0; component < 2 && work.cbp_chroma != 0; component++) {
+      for (int k = 0; k < 4; k++) {
+        record.largest_level = std::max(record.largest_level, std::abs(work.chroma_dc[component][k]));
+        for (int scan = 1; scan < 16 && work.cbp_chroma == 2; scan++)
+          record.largest_level = std::max(record.largest_level, std::abs(work.chroma_ac[component][k][scan]));
+      }
+    }
+  }
   record.type         = work.type;
   record.qp           = qp_y;
   record.intra16_mode = work.intra16_mode;

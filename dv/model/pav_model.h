@@ -248,6 +248,25 @@ std::vector<CabacBin> cabac_macroblock_bins(const CabacMacroblock &mb, const Cab
                                             const CabacNeighbour &top, bool previous_delta);
 // The state a coded macroblock presents to later ones
 CabacNeighbour cabac_neighbour(const CabacMacroblock &mb);
+// Macroblock syntax record of the C entry points, as int words
+constexpr int cabac_word_type             = 0;  // MbType in declaration order
+constexpr int cabac_word_p_slice          = 1;
+constexpr int cabac_word_end_of_slice     = 2;
+constexpr int cabac_word_intra16_mode     = 3;
+constexpr int cabac_word_chroma_mode      = 4;
+constexpr int cabac_word_cbp_luma         = 5;
+constexpr int cabac_word_cbp_chroma       = 6;
+constexpr int cabac_word_qp_delta         = 7;
+constexpr int cabac_word_mvd_x            = 8;    // 4 partitions
+constexpr int cabac_word_mvd_y            = 12;   // 4 partitions
+constexpr int cabac_word_intra4_modes     = 16;   // 16, raster order
+constexpr int cabac_word_intra4_predicted = 32;   // 16, raster order
+constexpr int cabac_word_luma_dc          = 48;   // 16, scan order
+constexpr int cabac_word_luma             = 64;   // 16 blocks of 16, raster blocks, scan order
+constexpr int cabac_word_chroma_dc        = 320;  // 2 components of 4
+constexpr int cabac_word_chroma_ac        = 328;  // 2 components of 4 blocks of 16
+constexpr int cabac_record_words          = 456;
+
 // Length bound L of the I_PCM check under CABAC (encoder specification, section 7.5)
 long cabac_length_bound(const std::vector<CabacBin> &bins);
 // cabac_zero_word count of the encoder specification, section 3.5
@@ -423,6 +442,7 @@ struct MbRecord {
   bool    early_skip;
   bool    forced;        // forced by the frame bit limit of rate control
   int     syntax_bits;   // length L of the I_PCM check, 0 for P_Skip
+  int     largest_level; // largest coded level magnitude, 0 for P_Skip and I_PCM
   // S1
   int16_t skip_vector_x;
   int16_t skip_vector_y;
@@ -494,5 +514,33 @@ class Encoder {
 };
 
 }  // namespace pav_model
+
+// -----------------------------------------------------------------------------
+// CABAC entry points for DPI-C
+// -----------------------------------------------------------------------------
+// A coder is an opaque handle (chandle) on the standard's tables with its own bit
+// output. Bins are packed as ctxIdx in bits 8:0, BinKind in bits 10:9 and the value in
+// bit 11. Functions returning int give -1 on a call out of order or out of range.
+extern "C" {
+void *pav_cabac_coder_new();
+void  pav_cabac_coder_free(void *coder);
+void  pav_cabac_init_contexts(void *coder, int slice_qp, int init_type);
+void  pav_cabac_start(void *coder);
+int   pav_cabac_encode_bin(void *coder, int kind, int context, int value);
+// raw bits into the output, for pcm_alignment_zero_bit and the I_PCM samples
+void  pav_cabac_put_bits(void *coder, int value, int count);
+// bits written since the last call, one per word, oldest first; returns the count
+int   pav_cabac_drain_bits(void *coder, int *bits, int capacity);
+// pStateIdx in bits 5:0, valMPS in bit 6
+int   pav_cabac_context_state(void *coder, int context);
+int   pav_cabac_low(void *coder);
+int   pav_cabac_range(void *coder);
+int   pav_cabac_outstanding(void *coder);
+// Bins of one macroblock from its record and the records of its neighbours; returns
+// the bin count
+int   pav_cabac_macroblock_bins(const int *record, int left_available, const int *left,
+                                int top_available, const int *top, int previous_delta, int *bins,
+                                int capacity);
+}
 
 #endif  // PAV_MODEL_H

@@ -190,6 +190,89 @@ void test_init() {
 }
 
 // -----------------------------------------------------------------------------
+// Tables of the standard, structure and known entries
+// -----------------------------------------------------------------------------
+void test_standard_tables() {
+  const CabacTables &tables = standard_cabac_tables();
+
+  // transitions of table 9-45: one step up on the MPS up to state 62, which is the
+  // last adapting state; state 63 keeps its value both ways
+  for (int state = 0; state < 64; state++) {
+    const int mps = tables.next_state_mps[state];
+    const int lps = tables.next_state_lps[state];
+    const std::string name = "state " + std::to_string(state);
+    check_equal(mps, state < 62 ? state + 1 : state, name + " transIdxMPS");
+    check(lps < 64, name + " transIdxLPS in range");
+    if (state == 63) {
+      check_equal(lps, 63, name + " transIdxLPS");
+    } else {
+      check(lps <= 38 && (state == 0 ? lps == 0 : lps < state), name + " transIdxLPS falls");
+      if (state > 0) check(lps >= tables.next_state_lps[state - 1], name + " transIdxLPS monotone");
+    }
+  }
+  check_equal(tables.next_state_lps[1], 0, "transIdxLPS of state 1");
+  check_equal(tables.next_state_lps[62], 38, "transIdxLPS of state 62");
+
+  // rangeTabLPS of table 9-44: falls with pStateIdx, rises with qCodIRangeIdx, and holds
+  // 2 for state 63, the value that the terminate bins subtract (clause 9.3.4.5)
+  for (int state = 0; state < 64; state++) {
+    const std::string name = "rangeTabLPS state " + std::to_string(state);
+    for (int q = 0; q < 4; q++) {
+      const int value = tables.range_lps[state][q];
+      if (state == 63) {
+        check_equal(value, 2, name);
+        continue;
+      }
+      check(value >= 6 && value <= 240, name + " in range");
+      if (q > 0) check(value >= tables.range_lps[state][q - 1], name + " rises with the range");
+      if (state > 0) check(value <= tables.range_lps[state - 1][q], name + " falls with the state");
+      // the LPS sub-range never exceeds the smallest codIRange of its quarter
+      check(value < 256 + 64 * q, name + " below codIRange");
+    }
+  }
+  const int first_row[4] = {128, 176, 208, 240};
+  const int last_row[4]  = {6, 7, 8, 9};
+  for (int q = 0; q < 4; q++) {
+    check_equal(tables.range_lps[0][q], first_row[q], "rangeTabLPS state 0");
+    check_equal(tables.range_lps[62][q], last_row[q], "rangeTabLPS state 62");
+  }
+
+  // m and n of tables 9-12 to 9-23: tables 9-12 and 9-17 hold one column for every
+  // slice type, I slices have no values for ctxIdx 11 to 59, end_of_slice_flag has none,
+  // and the only other pairs of zeros are cabac_init_idc 1 at ctxIdx 179 and 193
+  for (int index = 0; index < cabac_context_count; index++) {
+    const std::string name = "ctxIdx " + std::to_string(index);
+    if (index <= 10 || (index >= 60 && index <= 69)) {
+      for (int type = 1; type < 4; type++) {
+        check_equal(tables.m[type][index], tables.m[0][index], name + " m of every slice type");
+        check_equal(tables.n[type][index], tables.n[0][index], name + " n of every slice type");
+      }
+    }
+    for (int type = 0; type < 4; type++) {
+      const bool undefined = index == 276 || (type == 0 && index >= 11 && index <= 59) ||
+                             (type == 2 && (index == 179 || index == 193));
+      const bool zero      = tables.m[type][index] == 0 && tables.n[type][index] == 0;
+      check(zero == undefined, name + " init type " + std::to_string(type) + " zero pair");
+    }
+  }
+  struct Entry {
+    int index, type, m, n;
+  };
+  const Entry entries[] = {
+      {0, 0, 20, -15},   {6, 3, -28, 127},  {11, 1, 23, 33},   {11, 2, 22, 25},
+      {11, 3, 29, 16},   {60, 0, 0, 41},    {63, 2, 0, 63},    {70, 0, 0, 11},
+      {73, 1, -27, 126}, {105, 0, -7, 93},  {116, 2, -78, 127}, {178, 2, 102, -94},
+      {227, 0, -3, 71},  {275, 3, -10, 87}, {277, 0, -6, 93},  {398, 3, 25, 61},
+  };
+  for (const Entry &entry : entries) {
+    const std::string name =
+        "ctxIdx " + std::to_string(entry.index) + " init type " + std::to_string(entry.type);
+    check_equal(tables.m[entry.type][entry.index], entry.m, name + " m");
+    check_equal(tables.n[entry.type][entry.index], entry.n, name + " n");
+  }
+}
+
+// -----------------------------------------------------------------------------
 // Arithmetic encoder, clause 9.3.4, worked by hand
 // -----------------------------------------------------------------------------
 void test_engine_worked() {
@@ -273,8 +356,9 @@ void test_engine_worked() {
 // Random bins through the encoder and the decoder of clause 9.3.3.2, with an I_PCM
 // style restart in the middle
 void test_engine_round_trip(std::mt19937 &rng) {
-  for (int seed = 0; seed < 20; seed++) {
-    const CabacTables tables = synthetic_tables(unsigned(seed + 2));
+  for (int seed = 0; seed < 24; seed++) {
+    // the last four seeds run on the standard's tables
+    const CabacTables tables = seed < 20 ? synthetic_tables(unsigned(seed + 2)) : standard_cabac_tables();
     std::vector<CabacBin> bins;
     std::uniform_int_distribution<int> kind(0, 9);
     std::uniform_int_distribution<int> context(0, 30);
@@ -1074,7 +1158,8 @@ void fill_source(Picture &picture, int pattern, int frame, bool still, std::mt19
 }
 
 void test_frames(std::mt19937 &rng) {
-  const CabacTables tables = synthetic_tables(99);
+  const CabacTables  tables   = synthetic_tables(99);
+  const CabacTables &standard = standard_cabac_tables();
   struct Case {
     const char        *name;
     int                width;
@@ -1095,6 +1180,9 @@ void test_frames(std::mt19937 &rng) {
       {"noise_qp0_i4", 32, 32, 0, 0, true, false, &tables},
       {"dense_qp0", 128, 64, 3, 0, false, false, &tables},
       {"cbr_forced", 96, 64, 2, 20, true, false, &tables, true},
+      {"std_noise_qp0", 48, 32, 0, 0, false, false, &standard},
+      {"std_texture_qp26", 80, 48, 1, 26, true, false, &standard},
+      {"std_dense_qp0", 128, 64, 3, 0, false, false, &standard},
   };
   int pcm_total       = 0;
   int skip_total      = 0;
@@ -1167,16 +1255,157 @@ void test_frames(std::mt19937 &rng) {
   check(zero_word_total > 0, "no cabac_zero_word written");
 }
 
+// -----------------------------------------------------------------------------
+// C entry points against the classes
+// -----------------------------------------------------------------------------
+std::vector<int> pack_record(const CabacMacroblock &mb) {
+  std::vector<int> words(cabac_record_words, 0);
+  words[cabac_word_type]         = int(mb.type);
+  words[cabac_word_p_slice]      = mb.p_slice;
+  words[cabac_word_end_of_slice] = mb.end_of_slice;
+  words[cabac_word_intra16_mode] = mb.intra16_mode;
+  words[cabac_word_chroma_mode]  = mb.chroma_mode;
+  words[cabac_word_cbp_luma]     = mb.cbp_luma;
+  words[cabac_word_cbp_chroma]   = mb.cbp_chroma;
+  words[cabac_word_qp_delta]     = mb.qp_delta;
+  for (int part = 0; part < 4; part++) {
+    words[cabac_word_mvd_x + part] = mb.mvd_x[part];
+    words[cabac_word_mvd_y + part] = mb.mvd_y[part];
+  }
+  for (int k = 0; k < 16; k++) {
+    words[cabac_word_intra4_modes + k]     = mb.intra4_modes[k];
+    words[cabac_word_intra4_predicted + k] = mb.intra4_predicted[k];
+    words[cabac_word_luma_dc + k]          = mb.luma_dc[k];
+    for (int scan = 0; scan < 16; scan++) words[cabac_word_luma + 16 * k + scan] = mb.luma[k][scan];
+  }
+  for (int component = 0; component < 2; component++) {
+    for (int k = 0; k < 4; k++) {
+      words[cabac_word_chroma_dc + 4 * component + k] = mb.chroma_dc[component][k];
+      for (int scan = 0; scan < 16; scan++)
+        words[cabac_word_chroma_ac + 64 * component + 16 * k + scan] = mb.chroma_ac[component][k][scan];
+    }
+  }
+  return words;
+}
+
+CabacMacroblock random_macroblock(std::mt19937 &rng, bool p_slice) {
+  static const MbType p_types[] = {MbType::P_SKIP, MbType::P_16X16, MbType::P_16X8, MbType::P_8X16,
+                                   MbType::P_8X8,  MbType::I_16X16, MbType::I_4X4,  MbType::I_PCM};
+  CabacMacroblock mb = empty_macroblock(p_types[rng() % (p_slice ? 8 : 3) + (p_slice ? 0 : 5)], p_slice);
+  auto level = [&rng]() {
+    const int pick = int(rng() % 16);
+    return pick < 9 ? 0 : (pick < 14 ? int(rng() % 5) - 2 : int(rng() % 401) - 200);
+  };
+  mb.end_of_slice = rng() % 8 == 0;
+  mb.intra16_mode = int(rng() % 4);
+  mb.chroma_mode  = int(rng() % 4);
+  mb.cbp_luma     = int(rng() % 16);
+  mb.cbp_chroma   = int(rng() % 3);
+  if (mb.type == MbType::I_16X16) mb.cbp_luma = rng() % 2 ? 15 : 0;
+  mb.qp_delta = int(rng() % 11) - 5;
+  for (int part = 0; part < 4; part++) {
+    mb.mvd_x[part] = int(rng() % 81) - 40;
+    mb.mvd_y[part] = int(rng() % 21) - 10;
+  }
+  for (int k = 0; k < 16; k++) {
+    mb.intra4_modes[k]     = int(rng() % 9);
+    mb.intra4_predicted[k] = int(rng() % 9);
+    mb.luma_dc[k]          = level();
+    for (int scan = mb.type == MbType::I_16X16 ? 1 : 0; scan < 16; scan++) mb.luma[k][scan] = level();
+  }
+  for (int component = 0; component < 2; component++) {
+    for (int k = 0; k < 4; k++) {
+      mb.chroma_dc[component][k] = level();
+      for (int scan = 1; scan < 16; scan++) mb.chroma_ac[component][k][scan] = level();
+    }
+  }
+  return mb;
+}
+
+void test_dpi(std::mt19937 &rng) {
+  // binarizer
+  int  bins[4096];
+  bool same_bins = true;
+  for (int trial = 0; trial < 300 && same_bins; trial++) {
+    const bool            p_slice  = trial % 2 == 1;
+    const CabacMacroblock mb       = random_macroblock(rng, p_slice);
+    const CabacMacroblock left     = random_macroblock(rng, p_slice);
+    const CabacMacroblock top      = random_macroblock(rng, p_slice);
+    const bool            has_left = trial % 3 != 0;
+    const bool            has_top  = trial % 5 != 0;
+    const bool            delta    = trial % 7 == 0;
+    const std::vector<int> words = pack_record(mb), left_words = pack_record(left), top_words = pack_record(top);
+    const int count = pav_cabac_macroblock_bins(words.data(), has_left, left_words.data(), has_top,
+                                                top_words.data(), delta, bins, 4096);
+    const std::vector<CabacBin> expected =
+        cabac_macroblock_bins(mb, has_left ? cabac_neighbour(left) : CabacNeighbour(),
+                              has_top ? cabac_neighbour(top) : CabacNeighbour(), delta);
+    same_bins = count == int(expected.size());
+    for (int k = 0; k < count && same_bins; k++)
+      same_bins = bins[k] == (expected[k].context | (int(expected[k].kind) << 9) | (expected[k].value << 11));
+    check(same_bins, "entry point bins of trial " + std::to_string(trial));
+  }
+  const std::vector<int> words = pack_record(random_macroblock(rng, false));
+  check_equal(pav_cabac_macroblock_bins(words.data(), 0, words.data(), 0, words.data(), 0, bins, 1), -1,
+              "bin list over capacity");
+
+  // coder, with an engine restart inside the bins as after I_PCM samples
+  for (int init_type = 0; init_type < 4; init_type++) {
+    const CabacTables &tables = standard_cabac_tables();
+    void              *coder  = pav_cabac_coder_new();
+    check_equal(pav_cabac_encode_bin(coder, 0, 0, 0), -1, "bin before start");
+    pav_cabac_init_contexts(coder, 17 + 9 * init_type, init_type);
+    pav_cabac_start(coder);
+    BitWriter    out;
+    CabacEncoder encoder(tables);
+    encoder.init_contexts(17 + 9 * init_type, init_type);
+    encoder.start(out);
+    std::vector<int> drained(64);
+    std::string      bits_dpi;
+    bool             same_state = true;
+    for (int k = 0; k < 4000; k++) {
+      const int kind    = k % 11 == 0 ? 1 : (k % 97 == 0 ? 2 : 0);
+      const int context = kind == 2 ? 276 : int(rng() % 276);
+      const int value   = kind == 2 ? (k == 1940) : int(rng() % 4 == 0);
+      same_state &= pav_cabac_encode_bin(coder, kind, context, value) == 0;
+      encoder.encode({uint16_t(context), BinKind(kind), uint8_t(value)});
+      if (kind == 2 && value) {
+        pav_cabac_put_bits(coder, 0xA5, 8);
+        out.u(8, 0xA5);
+        pav_cabac_start(coder);
+        encoder.start(out);
+      }
+      same_state &= pav_cabac_low(coder) == encoder.low() && pav_cabac_range(coder) == encoder.range() &&
+                    pav_cabac_outstanding(coder) == encoder.outstanding() &&
+                    pav_cabac_context_state(coder, context) ==
+                        (encoder.context(context).state | (encoder.context(context).mps << 6));
+      for (int count = pav_cabac_drain_bits(coder, drained.data(), 64); count > 0;
+           count     = pav_cabac_drain_bits(coder, drained.data(), 64))
+        for (int i = 0; i < count; i++) bits_dpi += char('0' + drained[i]);
+    }
+    pav_cabac_encode_bin(coder, 2, 276, 1);
+    encoder.encode_terminate(1);
+    for (int count = pav_cabac_drain_bits(coder, drained.data(), 64); count > 0;
+         count     = pav_cabac_drain_bits(coder, drained.data(), 64))
+      for (int i = 0; i < count; i++) bits_dpi += char('0' + drained[i]);
+    check(same_state, "entry point coder state, init type " + std::to_string(init_type));
+    check_text(bits_dpi, bit_string(out), "entry point coder bits, init type " + std::to_string(init_type));
+    pav_cabac_coder_free(coder);
+  }
+}
+
 }  // namespace
 
 int main() {
   std::mt19937 rng(20261221);
   test_init();
+  test_standard_tables();
   test_engine_worked();
   test_engine_round_trip(rng);
   test_binarization();
   test_zero_words();
   test_frames(rng);
+  test_dpi(rng);
   if (failures == 0) {
     std::printf("PASS model_cabac (%d checks)\n", checks);
     return 0;

@@ -216,6 +216,27 @@ Generator shifted_recon(Generator first, int shift_x, int shift_y) {
   };
 }
 
+// The previous reconstruction plus one small residual tile in every 4x4 block. At QP 0
+// every level is non-zero and the bins repeat, so they cost few bits and the slice needs
+// cabac_zero_words.
+Generator repeated_residual(Generator first) {
+  return [first](Picture &picture, int frame) {
+    static const int tile[16] = {-1, -1, 0, -1, -1, 0, -3, -3, 2, -3, -2, 5, -2, 1, -2, 5};
+    if (frame == 0) {
+      first(picture, 0);
+      return;
+    }
+    for (int y = 0; y < picture.height; y++)
+      for (int x = 0; x < picture.width; x++)
+        picture.y(x, y) = uint8_t(std::clamp(last_recon.y(x, y) + tile[4 * (y & 3) + (x & 3)], 0, 255));
+    for (int y = 0; y < picture.height / 2; y++)
+      for (int x = 0; x < picture.width / 2; x++)
+        for (int component = 0; component < 2; component++)
+          picture.c(component, x, y) =
+              uint8_t(std::clamp(last_recon.c(component, x, y) + tile[4 * (x & 3) + (y & 3)], 0, 255));
+  };
+}
+
 Generator still(Generator base) {
   return [base](Picture &picture, int) { base(picture, 0); };
 }
@@ -243,6 +264,11 @@ long                   off_edge_total = 0;
 long                   forced_total   = 0;
 long                   filler_sum     = 0;
 int                    varied_qp      = 0;
+// I_PCM followed by a coded macroblock of the same slice, longest P_Skip run, largest level
+long                   pcm_inside_total = 0;
+int                    longest_skip_run = 0;
+int                    largest_level    = 0;
+long                   zero_word_total  = 0;
 
 const char *type_name(MbType type) {
   switch (type) {
@@ -365,12 +391,21 @@ void run_case(const Case &test) {
         qp_high = std::max(qp_high, record.qp);
       }
       filler_total += result.filler_bytes;
+      zero_word_total += result.cabac_zero_words;
       sizes.push_back(8L * long(result.bytes.size()));
       stream.insert(stream.end(), result.bytes.begin(), result.bytes.end());
       append_cropped(result.recon, test.width, test.height, expected);
-      for (const MbRecord &record : result.macroblocks) {
+      int skip_run = 0;
+      for (size_t n = 0; n < result.macroblocks.size(); n++) {
+        const MbRecord &record = result.macroblocks[n];
         types[record.type]++;
         type_totals[record.type]++;
+        skip_run         = record.type == MbType::P_SKIP ? skip_run + 1 : 0;
+        longest_skip_run = std::max(longest_skip_run, skip_run);
+        largest_level    = std::max(largest_level, record.largest_level);
+        if (record.type == MbType::I_PCM && n + 1 < result.macroblocks.size() &&
+            result.macroblocks[n + 1].type != MbType::I_PCM)
+          pcm_inside_total++;
       }
       if (test.check_frame) {
         const std::string problem = test.check_frame(result.macroblocks, frame);
@@ -496,6 +531,32 @@ int run_cabac_cases(const std::string &cli_path) {
          job.ipcm_limit          = 65535;
          options.intra4x4_search = true;
        }},
+      {"cabac_zero_words_qp0", 128, 64, 3, repeated_residual(pan(37, 0, 0)),
+       [](JobConfig &job, BuildOptions &) {
+         job.entropy_mode = 1;
+         job.qp_i         = 0;
+         job.qp_p         = 0;
+         job.ipcm_limit   = 65535;
+       }},
+      {"cabac_cbr_tight_forced", 96, 64, 6, squares(38),
+       [](JobConfig &job, BuildOptions &options) {
+         job.entropy_mode        = 1;
+         job.rc_mode             = 1;
+         job.frame_rate          = 30;
+         job.rc_bitrate          = 90000;
+         job.rc_cpb_size         = 2000;
+         job.refresh_enable      = true;
+         options.intra4x4_search = true;
+       }},
+      {"cabac_cbr_static_filler", 64, 48, 8, still(pan(39, 0, 0)),
+       [](JobConfig &job, BuildOptions &) {
+         job.entropy_mode = 1;
+         job.rc_mode      = 1;
+         job.frame_rate   = 4;
+         job.rc_bitrate   = 60000;
+         job.rc_cpb_size  = 150000;
+         job.qp_min       = 30;
+       }},
       {"cabac_intra4_refresh", 100, 70, 4, squares(36),
        [](JobConfig &job, BuildOptions &options) {
          job.entropy_mode        = 1;
@@ -507,9 +568,20 @@ int run_cabac_cases(const std::string &cli_path) {
   for (const Case &test : cases) run_case(test);
   run_cli_case(cli_path, "cli_cabac", "--cabac");
 
-  const MbType required[] = {MbType::P_SKIP, MbType::P_16X16, MbType::I_16X16, MbType::I_PCM};
+  const MbType required[] = {MbType::P_SKIP, MbType::P_16X16, MbType::P_16X8, MbType::P_8X16,
+                             MbType::P_8X8,  MbType::I_16X16, MbType::I_4X4,  MbType::I_PCM};
   for (MbType type : required)
     if (type_totals[type] == 0) fail("coverage", std::string("no ") + type_name(type) + " macroblock coded");
+  // a level of 100 or more codes coeff_abs_level_minus1 with a UEG0 suffix of 13 bypass bins
+  if (pcm_inside_total == 0) fail("coverage", "no I_PCM macroblock followed by a coded one in its slice");
+  if (longest_skip_run < 8) fail("coverage", "no P_Skip run of 8 macroblocks");
+  if (largest_level < 100) fail("coverage", "largest level " + std::to_string(largest_level) + ", below 100");
+  if (zero_word_total == 0) fail("coverage", "no cabac_zero_word written");
+  if (forced_total == 0) fail("coverage", "no macroblock forced by rate control");
+  if (filler_sum == 0) fail("coverage", "no filler data");
+  std::printf("  I_PCM inside a slice %ld, longest P_Skip run %d, largest level %d, cabac_zero_words %ld, "
+              "forced %ld, filler %ld bytes\n",
+              pcm_inside_total, longest_skip_run, largest_level, zero_word_total, forced_total, filler_sum);
   if (failures == 0) {
     std::printf("PASS model_ffmpeg_cabac\n");
     return 0;

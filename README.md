@@ -145,7 +145,7 @@ The following table gives the state of each part.
 | Rate control | fixed QP only | through the top-level tests |
 | Whole encoder, I and P pictures, CAVLC | built | `make test-top-encode`, `make test-top-streams` |
 | CABAC, intra 4x4, CBR and VBR, column refresh | specified, not built | none |
-| Reference model (I and P, CAVLC and CABAC) | built, CABAC without the standard's tables | `make test-model`, `make test-model-ffmpeg` |
+| Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac` |
 
 ## Measured results
 
@@ -196,13 +196,12 @@ Each line gives an open point and its reason.
    filler, the frame bit limit and column refresh are specified in
    `doc/encoder.rst` and modelled in `dv/model`, but not built in the RTL.
    Mode decision has no inputs for forced modes yet.
-4. The reference model codes CABAC (binarization, context selection,
-   arithmetic encoder, I_PCM, cabac_zero_words), but the standard's tables
-   that CABAC needs (tables 9-12 to 9-23, 9-44 and 9-45 of the standard) are
-   not entered, because the standard's text was not at hand. Every CABAC
-   encode stops with an error until they are, so `make
-   test-model-ffmpeg-cabac` fails and is not part of `make test`. The coder
-   is checked with made-up tables by `make test-model`.
+4. The model's CABAC streams decode with ffmpeg to the model's
+   reconstruction (`make test-model-ffmpeg-cabac`), but only for I slices
+   and cabac_init_idc 0, which the specification fixes. The m and n values
+   for cabac_init_idc 1 and 2 are checked by `make test-model` and by a
+   comparison with a second listing of the standard's tables, not by a
+   decoder.
 5. Under CABAC the reserve `a(k)` of `doc/encoder.rst` section 9.5, counted
    as in section 7.5, does not bound every forced macroblock. A forced intra
    macroblock with an mb_qp_delta outside -2..3 in an IDR picture (outside
