@@ -142,7 +142,9 @@ The findings are listed in the following table.
      - medium
      - Under CABAC the I_PCM decision uses a stated upper bound on the CABAC
        length (encoder specification, section 7.5).
-     - Not built yet: CABAC. The case is in the test plan.
+     - test-tq checks the bound that the transform reports under CABAC
+       against the model's bound and re-codes macroblocks over the limit as
+       I_PCM. The top-level case at QP 0 is in the test plan.
    * - R12
      - With filler only at CPB overflow, a static scene after a half-full CPB
        kept a one-second CBR window 50% under the target.

@@ -49,8 +49,9 @@ test-md        decisions, skip service, skip and I_PCM re-decision, both ranges
 test-mc        every quarter and eighth position, far-off vectors, both ranges
 test-tq        every QP, intra and inter, chroma offsets, level clip, CAVLC
                length against the model kernels with neighbour counts and
-               skip runs, length 0 at the skip vector, I_PCM re-coding also
-               at QP 0
+               skip runs, CABAC length bound against the model's bound (also
+               for the last macroblock of a picture), length 0 at the skip
+               vector, I_PCM re-coding under both entropy modes and at QP 0
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
                emulation prevention

@@ -63,6 +63,7 @@ module pav_tq_length
   localparam int FLUSH_BITS = 10;
   localparam int MVD_PREFIX_MAX = 9;  // uCoff of mvd
   localparam int QP_DELTA_MAP_W = 7;  // mapped mb_qp_delta up to 52
+  localparam int CABAC_HEADER_W = 11;  // 6 x 70 context-coded bins, 8 x 75 for the vectors
 
   // ---------------------------------------------------------------------------
   // Exp-Golomb lengths, clause 9.1
@@ -337,9 +338,8 @@ module pav_tq_length
     end
   end
 
-  // Vector differences and context-coded bins a cycle ahead of the sum
-  logic [LENGTH_W-1:0] cabac_vector_bits;
-  logic [LENGTH_W-1:0] cabac_context_bins;
+  // Header bins a cycle ahead of the sum
+  logic [CABAC_HEADER_W-1:0] cabac_header;
 
   always_ff @(posedge clk) begin
     logic [LENGTH_W-1:0] vector_bits;
@@ -366,8 +366,10 @@ module pav_tq_length
       context_bins = context_bins + LENGTH_W'(delta_code) + 1'b1;
     end
 
-    cabac_vector_bits  <= vector_bits;
-    cabac_context_bins <= context_bins;
+    // Context-coded bins, then the bypass and terminate bins
+    cabac_header <= CABAC_HEADER_W'(LENGTH_W'(CONTEXT_BITS) * context_bins + vector_bits +
+                                    (intra16 ? LENGTH_W'(1) : '0) +
+                                    (last_mb ? LENGTH_W'(FLUSH_BITS) : LENGTH_W'(1)));
   end
 
   logic [LENGTH_W-1:0] residual_sum;
@@ -378,7 +380,6 @@ module pav_tq_length
     logic [LENGTH_W-1:0] residual;
     logic [LENGTH_W-1:0] header;
     logic [LENGTH_W-1:0] cabac_residual;
-    logic [LENGTH_W-1:0] cabac_header;
     residual       = '0;
     cabac_residual = '0;
     for (int quadrant = 0; quadrant < 4; quadrant++) begin
@@ -400,12 +401,6 @@ module pav_tq_length
       cabac_residual = cabac_residual + LENGTH_W'(cabac_group_bits[GROUP_CHROMA_AC]);
     end
 
-    // Context-coded bins, then the bypass and terminate bins
-    cabac_header = LENGTH_W'(CONTEXT_BITS) * cabac_context_bins + cabac_vector_bits;
-    if (intra16) begin
-      cabac_header = cabac_header + 1'b1;
-    end
-    cabac_header = cabac_header + (last_mb ? LENGTH_W'(FLUSH_BITS) : LENGTH_W'(1));
 
     header = LENGTH_W'(ue_length(type_value));
     if (p_slice) begin
@@ -431,7 +426,7 @@ module pav_tq_length
     end
 
     residual_sum <= cabac ? cabac_residual : residual;
-    header_sum   <= cabac ? cabac_header : header;
+    header_sum   <= cabac ? LENGTH_W'(cabac_header) : header;
     zero_length  <= (mb_type == pav_pkg::MB_P_16X16) && skip_allowed && (cbp_pattern == '0);
   end
 
