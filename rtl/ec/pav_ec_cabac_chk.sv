@@ -1,0 +1,176 @@
+// -----------------------------------------------------------------------------
+// pav_ec_cabac_chk.sv
+// CABAC coder handshake and invariant assertions
+// -----------------------------------------------------------------------------
+
+module pav_ec_cabac_chk
+  import pav_pkg::*;
+  import pav_ec_pkg::*;
+#(
+    parameter int OUTSTANDING_W = 26
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         clear,
+    // Ports
+    input logic                         init_start,
+    input logic     [         QP_W-1:0] slice_qp,
+    input logic                         init_done,
+    input logic                         bin_valid,
+    input logic                         bin_ready,
+    input bin_t                         bin,
+    input logic                         out_valid,
+    input logic                         out_ready,
+    input element_t                     out_element,
+    input logic                         busy,
+    // Stage 1 and the context store
+    input logic                         init_busy,
+    input logic                         store_update,
+    // Interval and resolution stages
+    input logic     [              8:0] range,
+    input logic                         resolve_valid,
+    input logic                         resolve_start,
+    input logic                         resolve_carry,
+    input logic     [              3:0] resolve_length,
+    input logic                         head,
+    input logic                         first,
+    input logic     [OUTSTANDING_W-1:0] outstanding,
+    // Output stage
+    input logic                         cmd_push,
+    input logic                         cmd_full,
+    input logic                         emit_partial,
+    input logic     [              6:0] fill,
+    input logic                         run_split
+);
+
+  localparam logic [QP_W-1:0] QP_MAX = QP_W'(51);
+  localparam logic [8:0] RANGE_HALF = 9'd256;
+  localparam logic [OUTSTANDING_W-1:0] OUTSTANDING_LIMIT = {OUTSTANDING_W{1'b1}} - 64;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || clear);
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+
+  a_bin_hold :
+  assert property (bin_valid && !bin_ready |=> bin_valid && $stable(bin));
+
+  a_out_hold :
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_element));
+
+  a_bins_after_init :
+  assert property (bin_ready |-> init_done);
+
+  a_context_index :
+  assert property (bin_valid && bin_ready && (bin.kind == BIN_DECISION) |->
+                   (bin.ctx_index < CTX_INDEX_W'(CTX_COUNT)) && (bin.ctx_index != CTX_TERMINATE));
+
+  a_bin_kind :
+  assert property (bin_valid |-> bin.kind inside {BIN_DECISION, BIN_BYPASS, BIN_TERMINATE,
+                                                  BIN_START, BIN_ELEMENT});
+
+  a_slice_qp :
+  assert property (init_start |-> slice_qp <= QP_MAX);
+
+  // The store takes either the initialization or decision bins, never both
+  a_init_without_bins :
+  assert property (init_busy |-> !store_update);
+
+  a_busy_while_init :
+  assert property (init_busy |-> busy);
+
+  // ---------------------------------------------------------------------------
+  // Coder invariants
+  // ---------------------------------------------------------------------------
+
+  a_range_normalized :
+  assert property (range >= RANGE_HALF);
+
+  // A carry never reaches a written bit, the hidden first bit or a held carry
+  a_carry_target :
+  assert property (resolve_valid && resolve_carry |-> !head && !first);
+
+  a_carry_shifts :
+  assert property (resolve_valid && resolve_carry |-> resolve_length != '0);
+
+  a_held_carry_alone :
+  assert property (head |-> outstanding == '0);
+
+  a_outstanding_limit :
+  assert property (outstanding < OUTSTANDING_LIMIT);
+
+  // An engine start follows a flush, so no bit is dropped
+  a_start_after_flush :
+  assert property (resolve_valid && resolve_start |-> (outstanding == '0) && !head);
+
+  // ---------------------------------------------------------------------------
+  // Output stage
+  // ---------------------------------------------------------------------------
+
+  a_queue_overflow :
+  assert property (cmd_push |-> !cmd_full);
+
+  a_partial_chunk :
+  assert property (emit_partial |-> (fill != '0) && (fill < 7'd32));
+
+  a_chunk_length :
+  assert property (out_valid && (out_element.kind == ELEM_BITS) |->
+                   (out_element.length != '0) && (out_element.length <= LENGTH_W'(33)));
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+
+  c_long_outstanding_run :
+  cover property (outstanding > OUTSTANDING_W'(64));
+
+  c_carry :
+  cover property (resolve_valid && resolve_carry);
+
+  c_run_split :
+  cover property (run_split);
+
+  c_queue_full :
+  cover property (cmd_full);
+
+  c_partial_chunk :
+  cover property (emit_partial);
+
+endmodule
+
+bind pav_ec_cabac pav_ec_cabac_chk #(
+    .OUTSTANDING_W(OUTSTANDING_W)
+) u_pav_ec_cabac_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .clear         (clear),
+    .init_start    (init_start),
+    .slice_qp      (slice_qp),
+    .init_done     (init_done),
+    .bin_valid     (bin_valid),
+    .bin_ready     (bin_ready),
+    .bin           (bin),
+    .out_valid     (out_valid),
+    .out_ready     (out_ready),
+    .out_element   (out_element),
+    .busy          (busy),
+    .init_busy     (init_busy),
+    .store_update  (u_ctx.update),
+    .range         (u_arith.range),
+    .resolve_valid (u_arith.resolve_valid),
+    .resolve_start (u_arith.resolve_start),
+    .resolve_carry (u_arith.resolve_carry),
+    .resolve_length(u_arith.resolve_length),
+    .head          (u_arith.head),
+    .first         (u_arith.first),
+    .outstanding   (u_arith.outstanding),
+    .cmd_push      (cmd_push),
+    .cmd_full      (cmd_full),
+    .emit_partial  (u_out.emit_partial),
+    .fill          (u_out.fill),
+    .run_split     (u_out.is_bits && u_out.head_clear && !u_out.run_finish)
+);
