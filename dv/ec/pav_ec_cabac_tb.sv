@@ -1,0 +1,412 @@
+// -----------------------------------------------------------------------------
+// pav_ec_cabac_tb.sv
+// CABAC arithmetic coder against the model's coder
+// -----------------------------------------------------------------------------
+
+// Slices of random bins at random QP and initialization type are coded by the
+// design and by the model's CabacEncoder, and the output is compared bit for
+// bit, with every forwarded element at the model's bit position. Output stalls
+// vary per slice. A last run without stalls must take one cycle per bin.
+module pav_ec_cabac_tb;
+  import pav_pkg::*;
+  import pav_ec_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 4_000_000;
+  localparam int SLICES = 48;
+  localparam int THROUGHPUT_BINS = 20_000;
+  localparam int INIT_CYCLES_MAX = CTX_COUNT + 4;
+
+  import "DPI-C" function int cabac_ref_open();
+  import "DPI-C" function int cabac_ref_own_tables();
+  import "DPI-C" function void cabac_ref_init(
+    int slice_qp,
+    int init_type
+  );
+  import "DPI-C" function void cabac_ref_bin(
+    int kind,
+    int value,
+    int ctx
+  );
+  import "DPI-C" function int cabac_ref_low();
+  import "DPI-C" function int cabac_ref_range();
+  import "DPI-C" function int cabac_ref_outstanding();
+  import "DPI-C" function int cabac_ref_bit_count();
+  import "DPI-C" function int cabac_ref_bit(int index);
+
+  logic                           clk;
+  logic                           rst_n;
+  logic                           clear;
+  logic                           init_start;
+  logic     [           QP_W-1:0] slice_qp;
+  logic     [CTX_INIT_TYPE_W-1:0] init_type;
+  logic                           init_done;
+  logic                           bin_valid;
+  logic                           bin_ready;
+  bin_t                           bin;
+  logic                           out_valid;
+  logic                           out_ready;
+  element_t                       out_element;
+  logic                           busy;
+
+  int                             cycle;
+  int                             errors;
+  int                             stall_percent;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL ec_cabac watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  pav_ec_cabac u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .init_start (init_start),
+      .slice_qp   (slice_qp),
+      .init_type  (init_type),
+      .init_done  (init_done),
+      .bin_valid  (bin_valid),
+      .bin_ready  (bin_ready),
+      .bin        (bin),
+      .out_valid  (out_valid),
+      .out_ready  (out_ready),
+      .out_element(out_element),
+      .busy       (busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output side: random stalls and comparison
+  // ---------------------------------------------------------------------------
+
+  element_t expected_elements [$];
+  int       expected_positions[$];
+  int       received_bits;
+  int       received_elements;
+  int       chunks;
+  int       long_runs;
+
+  always @(negedge clk) begin
+    out_ready <= ($urandom_range(99) >= stall_percent);
+  end
+
+  task automatic report(input string what);
+    errors++;
+    if (errors <= 20) begin
+      $display("  mismatch at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && !clear && out_valid && out_ready) begin
+      if ((expected_positions.size() != 0) && (expected_positions[0] == received_bits)) begin
+        if (out_element !== expected_elements[0]) begin
+          report($sformatf("element %p, expected %p", out_element, expected_elements[0]));
+        end
+        void'(expected_elements.pop_front());
+        void'(expected_positions.pop_front());
+        received_elements++;
+      end else if (out_element.kind != ELEM_BITS) begin
+        report($sformatf("element %p at bit %0d, none expected", out_element, received_bits));
+      end else if ((out_element.length == '0) || (out_element.length > LENGTH_W'(WORD_W))) begin
+        report($sformatf("chunk of %0d bits", out_element.length));
+      end else begin
+        chunks++;
+        if ((expected_positions.size() != 0) &&
+            (received_bits + int'(out_element.length) > expected_positions[0])) begin
+          report($sformatf("chunk crosses the element at bit %0d", expected_positions[0]));
+        end
+        for (int index = int'(out_element.length) - 1; index >= 0; index--) begin
+          if (int'(out_element.value[index]) != cabac_ref_bit(received_bits)) begin
+            report($sformatf(
+                   "bit %0d is %0d, model %0d",
+                   received_bits,
+                   out_element.value[index],
+                   cabac_ref_bit(
+                       received_bits
+                   )
+                   ));
+          end
+          received_bits++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bin side
+  // ---------------------------------------------------------------------------
+
+  int source_gap_percent;
+  int bins_sent;
+
+  task automatic send(input bin_kind_e kind, input logic value, input int ctx,
+                      input element_t element);
+    while ($urandom_range(
+        99
+    ) < source_gap_percent) begin
+      @(negedge clk);
+    end
+    bin_valid     = 1'b1;
+    bin.kind      = kind;
+    bin.value     = value;
+    bin.ctx_index = CTX_INDEX_W'(ctx);
+    bin.element   = element;
+    while (!bin_ready) begin
+      @(negedge clk);
+    end
+    if (kind == BIN_ELEMENT) begin
+      expected_elements.push_back(element);
+      expected_positions.push_back(cabac_ref_bit_count());
+    end else begin
+      if ((kind == BIN_BYPASS) && (cabac_ref_outstanding() > 64)) begin
+        long_runs++;
+      end
+      cabac_ref_bin(int'(kind), int'(value), ctx);
+    end
+    bins_sent++;
+    @(negedge clk);
+    bin_valid = 1'b0;
+  endtask
+
+  function automatic element_t no_element();
+    return make_element(ELEM_BITS, '0, '0);
+  endfunction
+
+  // Contexts that the initialization type defines, never the terminate ctx
+  function automatic int random_context(input int type_index);
+    int ctx;
+    do begin
+      ctx = $urandom_range(CTX_COUNT - 1);
+    end while ((ctx == int'(CTX_TERMINATE)) || ((type_index == 0) && (ctx >= 11) && (ctx <= 59)));
+    return ctx;
+  endfunction
+
+  // A bypass value that keeps the model's low in the middle half, so that
+  // every shift adds an outstanding bit
+  function automatic logic steered_value();
+    int doubled;
+    doubled = 2 * cabac_ref_low();
+    if ((doubled >= 512) && (doubled < 1024)) begin
+      return 1'b0;
+    end
+    if ((doubled + cabac_ref_range() >= 512) && (doubled + cabac_ref_range() < 1024)) begin
+      return 1'b1;
+    end
+    return 1'($urandom_range(1));
+  endfunction
+
+  task automatic initialize(input int qp, input int type_index);
+    int start_cycle;
+    @(negedge clk);
+    slice_qp   = QP_W'(qp);
+    init_type  = CTX_INIT_TYPE_W'(type_index);
+    init_start = 1'b1;
+    cabac_ref_init(qp, type_index);
+    @(negedge clk);
+    init_start  = 1'b0;
+    start_cycle = cycle;
+    while (!init_done) begin
+      @(negedge clk);
+    end
+    if (cycle - start_cycle > INIT_CYCLES_MAX) begin
+      report($sformatf("initialization took %0d cycles", cycle - start_cycle));
+    end
+  endtask
+
+  task automatic wait_drained();
+    int limit;
+    limit = 0;
+    while ((busy || (expected_positions.size() != 0)) && (limit < 100_000)) begin
+      @(negedge clk);
+      limit++;
+    end
+    if (received_bits != cabac_ref_bit_count()) begin
+      report($sformatf("%0d bits out, model wrote %0d", received_bits, cabac_ref_bit_count()));
+    end
+    if (expected_positions.size() != 0) begin
+      report($sformatf("%0d elements not forwarded", expected_positions.size()));
+    end
+  endtask
+
+  // I_PCM path: flush, alignment and samples, engine start
+  task automatic pcm_samples();
+    int samples;
+    send(BIN_TERMINATE, 1'b1, int'(CTX_TERMINATE), no_element());
+    send(BIN_ELEMENT, 1'b0, 0, make_element(ELEM_ALIGN, '0, '0));
+    samples = $urandom_range(1, 6);
+    for (int sample = 0; sample < samples; sample ++) begin
+      send(BIN_ELEMENT, 1'b0, 0, make_element(ELEM_BITS, VALUE_W'($urandom_range(255)), 8));
+    end
+    send(BIN_START, 1'b0, 0, no_element());
+  endtask
+
+  task automatic slice(input int index, input int bin_count, input bit allow_clear);
+    int type_index;
+    int repeat_contexts[4];
+    int bias;
+    int choice;
+    int run;
+    bit steer;
+    type_index    = $urandom_range(CTX_INIT_TYPES - 1);
+    stall_percent = (index % 4 == 0) ? 0 : $urandom_range(10, 90);
+    source_gap_percent = (index % 3 == 0) ? 0 : $urandom_range(0, 50);
+    bias = $urandom_range(2) * 45 + 5;
+    steer = (index % 2 == 1);
+    foreach (repeat_contexts[slot]) begin
+      repeat_contexts[slot] = random_context(type_index);
+    end
+    initialize($urandom_range(51), type_index);
+    send(BIN_START, 1'b0, 0, no_element());
+    for (int count = 0; count < bin_count; count++) begin
+      choice = $urandom_range(99);
+      if (choice < 35) begin
+        send(BIN_DECISION, 1'($urandom_range(99) < bias), random_context(type_index), no_element());
+      end else if (choice < 65) begin
+        send(BIN_DECISION, 1'($urandom_range(99) < bias), repeat_contexts[$urandom_range(3)],
+             no_element());
+      end else if (choice < 85) begin
+        run = $urandom_range(1, steer ? 300 : 24);
+        for (int bypass = 0; bypass < run; bypass++) begin
+          send(BIN_BYPASS, steer ? steered_value() : 1'($urandom_range(1)), 0, no_element());
+        end
+      end else if (choice < 91) begin
+        send(BIN_TERMINATE, 1'b0, int'(CTX_TERMINATE), no_element());
+      end else if (choice < 97) begin
+        send(BIN_ELEMENT, 1'b0, 0, make_element(ELEM_MB_END, VALUE_W'($urandom_range(1)), '0));
+      end else if (choice < 99) begin
+        pcm_samples();
+      end else if (allow_clear) begin
+        // Frame abort in mid-slice, then a fresh reference
+        @(negedge clk);
+        clear = 1'b1;
+        @(negedge clk);
+        clear = 1'b0;
+        expected_elements.delete();
+        expected_positions.delete();
+        received_bits = 0;
+        if (cabac_ref_open() != 0) begin
+          $display("FAIL ec_cabac model coder could not be opened");
+          $fatal(1);
+        end
+        return;
+      end
+    end
+    send(BIN_TERMINATE, 1'b1, int'(CTX_TERMINATE), no_element());
+    send(BIN_ELEMENT, 1'b0, 0, make_element(ELEM_ALIGN, '0, '0));
+    wait_drained();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Throughput without stalls
+  // ---------------------------------------------------------------------------
+
+  int stall_cycles;
+  bit measuring;
+
+  always @(posedge clk) begin
+    if (measuring && bin_valid && !bin_ready) begin
+      stall_cycles++;
+    end
+  end
+
+  task automatic throughput_run();
+    int first_cycle;
+    int repeat_context;
+    stall_percent      = 0;
+    source_gap_percent = 0;
+    repeat_context     = random_context(1);
+    initialize(26, 1);
+    send(BIN_START, 1'b0, 0, no_element());
+    measuring   = 1'b1;
+    first_cycle = cycle;
+    bin_valid   = 1'b1;
+    for (int count = 0; count < THROUGHPUT_BINS; count++) begin
+      int choice;
+      choice = $urandom_range(99);
+      bin.element = no_element();
+      if (choice < 40) begin
+        bin.kind      = BIN_DECISION;
+        bin.ctx_index = CTX_INDEX_W'(random_context(1));
+      end else if (choice < 70) begin
+        bin.kind      = BIN_DECISION;
+        bin.ctx_index = CTX_INDEX_W'(repeat_context);
+      end else if (choice < 97) begin
+        bin.kind      = BIN_BYPASS;
+        bin.ctx_index = '0;
+      end else begin
+        bin.kind      = BIN_TERMINATE;
+        bin.ctx_index = CTX_TERMINATE;
+      end
+      bin.value = (bin.kind == BIN_TERMINATE) ? 1'b0 : 1'($urandom_range(1));
+      while (!bin_ready) begin
+        @(negedge clk);
+      end
+      cabac_ref_bin(int'(bin.kind), int'(bin.value), int'(bin.ctx_index));
+      bins_sent++;
+      @(negedge clk);
+    end
+    bin_valid = 1'b0;
+    measuring = 1'b0;
+    $display("  throughput: %0d bins in %0d cycles, %0d stalled", THROUGHPUT_BINS,
+             cycle - first_cycle, stall_cycles);
+    if ((stall_cycles != 0) || (cycle - first_cycle != THROUGHPUT_BINS)) begin
+      report($sformatf("%0d bins took %0d cycles", THROUGHPUT_BINS, cycle - first_cycle));
+    end
+    send(BIN_TERMINATE, 1'b1, int'(CTX_TERMINATE), no_element());
+    wait_drained();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    rst_n              = 1'b0;
+    clear              = 1'b0;
+    init_start         = 1'b0;
+    slice_qp           = '0;
+    init_type          = '0;
+    bin_valid          = 1'b0;
+    bin                = '0;
+    stall_percent      = 0;
+    source_gap_percent = 0;
+    if (cabac_ref_open() != 0) begin
+      $display("FAIL ec_cabac the model's CABAC tables are missing");
+      $fatal(1);
+    end
+    if (cabac_ref_own_tables() != 0) begin
+      $display("  model coder runs on the design's own tables");
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    for (int index = 0; index < SLICES; index++) begin
+      slice(index, (index < 4) ? 40 : $urandom_range(200, 3000), (index % 8 == 5));
+    end
+    throughput_run();
+
+    $display(
+        "  %0d bins, %0d bits in %0d chunks, %0d elements, %0d bypass bins behind 64+ outstanding",
+        bins_sent, received_bits, chunks, received_elements, long_runs);
+    if (long_runs == 0) begin
+      report("no outstanding run over 64 bits was reached");
+    end
+    if (errors == 0) begin
+      $display("PASS ec_cabac");
+      $finish;
+    end else begin
+      $display("FAIL ec_cabac %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
