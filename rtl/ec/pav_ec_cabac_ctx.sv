@@ -133,7 +133,14 @@ module pav_ec_cabac_ctx
   logic [  STATE_W-1:0] next_mps;
   logic [CONTEXT_W-1:0] next_word;
 
-  assign word  = store[ctx_index];
+  // Indexes past the last context read zero, the checker asserts none comes
+  always_comb begin
+    word = '0;
+    if (ctx_index <= LAST_CTX) begin
+      word = store[ctx_index];
+    end
+  end
+
   assign state = word[STATE_W-1:0];
   assign mps   = word[CONTEXT_W-1];
   assign lps   = (bin_value != mps);

@@ -117,17 +117,17 @@ module pav_ec_cabac_out
   // Chunk out of the upper half
   // ---------------------------------------------------------------------------
 
+  // The laying in works on the fill before this cycle's chunk leaves, so that
+  // out_ready only steers the last shift.
   logic          [        ACC_W-1:0] acc;
   logic          [       FILL_W-1:0] fill;
   logic                              slot_free;
+  logic                              full_word;
   logic                              emit_word;
-  logic          [       FILL_W-1:0] fill_base;
-  logic          [        ACC_W-1:0] acc_base;
 
   assign slot_free = !out_valid || out_ready;
-  assign emit_word = slot_free && (fill >= CHUNK);
-  assign fill_base = emit_word ? fill - CHUNK : fill;
-  assign acc_base  = emit_word ? acc << WORD_W : acc;
+  assign full_word = (fill >= CHUNK);
+  assign emit_word = slot_free && full_word;
 
   // ---------------------------------------------------------------------------
   // Laying in head, run and tail
@@ -148,7 +148,7 @@ module pav_ec_cabac_out
   logic              bits_done;
 
   assign is_bits         = current_valid && (current_kind == CURRENT_BITS);
-  assign room            = ACC_BITS - fill_base;
+  assign room            = ACC_BITS - fill;
   assign head_take       = is_bits && head_pending && (room != '0);
   assign room_after_head = room - FILL_W'(head_take);
   assign head_clear      = !head_pending || head_take;
@@ -181,13 +181,18 @@ module pav_ec_cabac_out
   // Elements and drains
   // ---------------------------------------------------------------------------
 
-  logic     emit_partial;
-  logic     emit_element;
-  logic     current_done;
-  element_t emission;
+  logic                  emit_partial;
+  logic                  emit_element;
+  logic                  current_done;
+  element_t              emission;
+
+  // A partial chunk leaves from a register that was shifted into place in
+  // the cycle before, while the accumulator stood still.
+  logic     [WORD_W-1:0] partial_value;
+  logic                  partial_ready;
 
   assign emit_partial = current_valid && (current_kind != CURRENT_BITS) && slot_free &&
-                        !emit_word && (fill != '0);
+                        !full_word && (fill != '0) && partial_ready;
   assign emit_element = current_valid && (current_kind == CURRENT_ELEMENT) && slot_free &&
                         (fill == '0);
 
@@ -257,25 +262,40 @@ module pav_ec_cabac_out
     end
   end
 
+  logic [ ACC_W-1:0] acc_laid;
+  logic [FILL_W-1:0] fill_laid;
+
+  // Bits beyond the fill are zero, which the laying in relies on
+  assign acc_laid  = acc | (piece >> fill);
+  assign fill_laid = fill + piece_length;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
+      acc  <= '0;
       fill <= '0;
     end else if (emit_partial) begin
+      acc  <= '0;
       fill <= '0;
+    end else if (emit_word) begin
+      acc  <= acc_laid << WORD_W;
+      fill <= fill_laid - CHUNK;
     end else begin
-      fill <= fill_base + piece_length;
+      acc  <= acc_laid;
+      fill <= fill_laid;
     end
   end
 
-  // Bits beyond the fill are zero, which the laying in relies on
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      acc <= '0;
-    end else if (emit_partial) begin
-      acc <= '0;
+      partial_ready <= 1'b0;
     end else begin
-      acc <= acc_base | (piece >> fill_base);
+      partial_ready <= !emit_word && !emit_partial && (piece_length == '0);
     end
+  end
+
+  // Partial chunk, data only
+  always_ff @(posedge clk) begin
+    partial_value <= acc[ACC_W-1-:WORD_W] >> (CHUNK - fill);
   end
 
   always_ff @(posedge clk) begin
