@@ -205,3 +205,20 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	  > $(SYN_BUILD)/$*/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/$*/synth.log; echo "FAIL synth-$*"; exit 1; }
 	@grep "FLOW-04[026]" $(SYN_BUILD)/$*/synth.log
 	@sh tools/synth_warnings.sh $(SYN_BUILD)/$*/synth.log $* $(SYN_WAIVERS)
+
+# The CABAC coder on its own, read with the entropy coder's sources, while the
+# entropy coder does not instantiate it yet
+.PHONY: synth-ec-cabac
+synth-ec-cabac:
+	@rm -rf $(SYN_BUILD)/ec_cabac
+	@mkdir -p $(SYN_BUILD)/ec_cabac
+	@command -v $(GATESYN) > /dev/null || { echo "FAIL synth-ec-cabac: synthesis tool missing"; exit 1; }
+	@for file in $(SYN_LIBS) $(SYN_TECH_LEF); do \
+	  [ -f $$file ] || { echo "FAIL synth-ec-cabac: no $$file"; exit 1; }; done
+	$(GATESYN) tools/synth.tcl pav_ec_cabac $(SYN_BUILD)/ec_cabac $(SYN_SDC) $(SYN_TECH_LEF) \
+	  "$(SYN_LIBS)" "" $(SYN_MEMORY_BITS) $(call syn_sources,ec) \
+	  > $(SYN_BUILD)/ec_cabac/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/ec_cabac/synth.log; \
+	  echo "FAIL synth-ec-cabac"; exit 1; }
+	@grep "FLOW-04[026]" $(SYN_BUILD)/ec_cabac/synth.log
+	@sh tools/synth_warnings.sh $(SYN_BUILD)/ec_cabac/synth.log ec_cabac $(SYN_WAIVERS)
+	@sh tools/synth_table.sh $(SYN_BUILD) ec_cabac
