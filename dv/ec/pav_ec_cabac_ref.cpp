@@ -10,9 +10,8 @@
 #include "pav_model.h"
 #include "svdpi.h"
 
-#ifdef PAV_CABAC_OWN_TABLES
+// The design's tables as its generator writes them
 #include "pav_ec_cabac_tables.h"
-#endif
 
 namespace {
 
@@ -31,27 +30,6 @@ struct Reference {
 
 Reference reference;
 
-#ifdef PAV_CABAC_OWN_TABLES
-// The design's own tables, for runs before the model's tables are entered
-const CabacTables &own_tables() {
-  static CabacTables tables = [] {
-    CabacTables result = {};
-    for (int state = 0; state < 64; state++) {
-      for (int q = 0; q < 4; q++) result.range_lps[state][q] = kRtlRangeLps[state][q];
-      result.next_state_lps[state] = kRtlNextLps[state];
-      result.next_state_mps[state] = uint8_t(state < 62 ? state + 1 : state);
-    }
-    for (int type = 0; type < 4; type++) {
-      for (int ctx = 0; ctx < pav_model::cabac_context_count; ctx++) {
-        result.m[type][ctx] = kRtlMn[type][ctx][0];
-        result.n[type][ctx] = kRtlMn[type][ctx][1];
-      }
-    }
-    return result;
-  }();
-  return tables;
-}
-#endif
 
 }  // namespace
 
@@ -63,11 +41,7 @@ extern "C" {
 // Returns 0 when the coder is ready, 1 when the model's tables are missing
 int cabac_ref_open() {
   try {
-#ifdef PAV_CABAC_OWN_TABLES
-    reference.tables = &own_tables();
-#else
     reference.tables = &pav_model::standard_cabac_tables();
-#endif
   } catch (const std::exception &error) {
     std::printf("model tables: %s\n", error.what());
     return 1;
@@ -77,12 +51,30 @@ int cabac_ref_open() {
   return 0;
 }
 
-int cabac_ref_own_tables() {
-#ifdef PAV_CABAC_OWN_TABLES
-  return 1;
-#else
-  return 0;
-#endif
+// Entries where the design's tables and the model's differ. m and n count
+// only where the standard gives them: not contexts 11 to 59 of I slices, and
+// not the terminate context.
+int cabac_ref_table_mismatches() {
+  const CabacTables &model = *reference.tables;
+  int                count = 0;
+  for (int state = 0; state < 64; state++) {
+    for (int q = 0; q < 4; q++) count += model.range_lps[state][q] != kRtlRangeLps[state][q];
+    count += model.next_state_lps[state] != kRtlNextLps[state];
+    count += model.next_state_mps[state] != (state < 62 ? state + 1 : state);
+  }
+  for (int type = 0; type < 4; type++) {
+    for (int ctx = 0; ctx < pav_model::cabac_context_count; ctx++) {
+      if (ctx == 276 || (type == 0 && ctx >= 11 && ctx <= 59)) continue;
+      const bool differs = model.m[type][ctx] != kRtlMn[type][ctx][0] ||
+                           model.n[type][ctx] != kRtlMn[type][ctx][1];
+      if (differs && count < 20)
+        std::printf("  table entry type %d ctxIdx %d: model %d,%d design %d,%d\n", type, ctx,
+                    model.m[type][ctx], model.n[type][ctx], kRtlMn[type][ctx][0],
+                    kRtlMn[type][ctx][1]);
+      count += differs;
+    }
+  }
+  return count;
 }
 
 void cabac_ref_init(int slice_qp, int init_type) { reference.encoder->init_contexts(slice_qp, init_type); }

@@ -17,7 +17,7 @@ module pav_ec_cabac_tb;
   localparam int INIT_CYCLES_MAX = CTX_COUNT + 4;
 
   import "DPI-C" function int cabac_ref_open();
-  import "DPI-C" function int cabac_ref_own_tables();
+  import "DPI-C" function int cabac_ref_table_mismatches();
   import "DPI-C" function void cabac_ref_init(
     int slice_qp,
     int init_type
@@ -368,6 +368,8 @@ module pav_ec_cabac_tb;
   // Sequence
   // ---------------------------------------------------------------------------
 
+  int table_mismatches;
+
   initial begin
     rst_n              = 1'b0;
     clear              = 1'b0;
@@ -382,8 +384,9 @@ module pav_ec_cabac_tb;
       $display("FAIL ec_cabac the model's CABAC tables are missing");
       $fatal(1);
     end
-    if (cabac_ref_own_tables() != 0) begin
-      $display("  model coder runs on the design's own tables");
+    table_mismatches = cabac_ref_table_mismatches();
+    if (table_mismatches != 0) begin
+      report($sformatf("%0d table entries differ from the model's", table_mismatches));
     end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

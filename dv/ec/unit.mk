@@ -22,24 +22,22 @@ test-ec:
 	  -GMAX_WIDTH=352 $(EC_RTL) $(EC_ENGINE) dv/ec/pav_ec_tb.sv $(EC_CPP)
 	$(EC_BUILD)/w64/Vpav_ec_tb +verilator+rand+reset+2 +verilator+seed+2
 
-# CABAC arithmetic coder against the model's coder. CABAC_TABLES=own runs the
-# model's coder on the design's generated tables, for use while the model has
-# none of its own. The target itself uses the model's tables.
-CABAC_BUILD  := $(BUILD)/ec/cabac
-CABAC_TABLES ?= model
-CABAC_RTL    := rtl/pav_pkg.sv rtl/ec/pav_ec_pkg.sv rtl/lib/pav_clk_gate.sv rtl/lib/pav_fifo.sv \
-                rtl/ec/pav_ec_cabac_range_tab.sv rtl/ec/pav_ec_cabac_init_tab.sv \
-                rtl/ec/pav_ec_cabac_ctx.sv rtl/ec/pav_ec_cabac_arith.sv rtl/ec/pav_ec_cabac_out.sv \
-                rtl/ec/pav_ec_cabac.sv rtl/lib/pav_fifo_chk.sv rtl/lib/pav_clk_gate_chk.sv \
-                rtl/ec/pav_ec_cabac_chk.sv
-CABAC_CPP    := -CFLAGS -I$(CURDIR)/dv/model dv/ec/pav_ec_cabac_ref.cpp dv/model/pav_cabac.cpp \
-                dv/model/pav_cavlc.cpp
-CABAC_OWN    := -CFLAGS -I$(CURDIR)/$(CABAC_BUILD) -CFLAGS -DPAV_CABAC_OWN_TABLES
+# CABAC arithmetic coder against the model's coder, and the design's tables
+# against the model's
+CABAC_BUILD := $(BUILD)/ec/cabac
+CABAC_RTL   := rtl/pav_pkg.sv rtl/ec/pav_ec_pkg.sv rtl/lib/pav_clk_gate.sv rtl/lib/pav_fifo.sv \
+               rtl/ec/pav_ec_cabac_range_tab.sv rtl/ec/pav_ec_cabac_init_tab.sv \
+               rtl/ec/pav_ec_cabac_ctx.sv rtl/ec/pav_ec_cabac_arith.sv rtl/ec/pav_ec_cabac_out.sv \
+               rtl/ec/pav_ec_cabac.sv rtl/lib/pav_fifo_chk.sv rtl/lib/pav_clk_gate_chk.sv \
+               rtl/ec/pav_ec_cabac_chk.sv
+CABAC_CPP   := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/$(CABAC_BUILD) \
+               dv/ec/pav_ec_cabac_ref.cpp dv/model/pav_cabac.cpp dv/model/pav_cabac_tables.cpp \
+               dv/model/pav_cavlc.cpp
 
 .PHONY: test-ec-cabac
 test-ec-cabac:
 	mkdir -p $(CABAC_BUILD)
 	python3 rtl/ec/pav_ec_cabac_tab_gen.py $(CABAC_BUILD)/pav_ec_cabac_tables.h
-	$(VERILATOR) $(VFLAGS_TB) --top-module pav_ec_cabac_tb -Mdir $(CABAC_BUILD)/$(CABAC_TABLES) \
-	  $(CABAC_RTL) dv/ec/pav_ec_cabac_tb.sv $(CABAC_CPP) $(if $(filter own,$(CABAC_TABLES)),$(CABAC_OWN))
-	$(CABAC_BUILD)/$(CABAC_TABLES)/Vpav_ec_cabac_tb +verilator+rand+reset+2 +verilator+seed+3
+	$(VERILATOR) $(VFLAGS_TB) --top-module pav_ec_cabac_tb -Mdir $(CABAC_BUILD) \
+	  $(CABAC_RTL) dv/ec/pav_ec_cabac_tb.sv $(CABAC_CPP)
+	$(CABAC_BUILD)/Vpav_ec_cabac_tb +verilator+rand+reset+2 +verilator+seed+3
