@@ -172,5 +172,5 @@ bind pav_ec_cabac pav_ec_cabac_chk #(
     .cmd_full      (cmd_full),
     .emit_partial  (u_out.emit_partial),
     .fill          (u_out.fill),
-    .run_split     (u_out.is_bits && u_out.head_clear && !u_out.run_finish)
+    .run_split     (u_out.is_bits && u_out.piece_load && !u_out.whole)
 );

@@ -3,10 +3,12 @@
 // CABAC write commands to 32-bit bit chunks
 // -----------------------------------------------------------------------------
 
-// Write commands wait in a short queue. The command at the head is laid into
-// a 64-bit accumulator as far as it fits, so a long outstanding run takes
-// several cycles, and a full upper half leaves as one ELEM_BITS chunk. An
-// element or the end of a flush first sends the bits held, as a shorter chunk.
+// Write commands wait in a short queue. The command at the head is cut into
+// pieces of up to 32 bits, one per cycle, so a long outstanding run takes
+// several cycles. A piece is laid into a 64-bit accumulator whenever its lower
+// half is free, and a full upper half leaves as one ELEM_BITS chunk. An
+// element or the end of a flush travels as a marker piece and first sends the
+// bits held, as a shorter chunk.
 module pav_ec_cabac_out
   import pav_ec_pkg::*;
 #(
@@ -36,10 +38,11 @@ module pav_ec_cabac_out
   localparam int QUEUE_DEPTH = 4;
   localparam int ACC_W = 2 * WORD_W;
   localparam int FILL_W = $clog2(ACC_W + 1);
+  localparam int PIECE_LENGTH_W = $clog2(WORD_W + 1);
   localparam int TAIL_W = 9;
   localparam int TAIL_LENGTH_W = 4;
   localparam logic [FILL_W-1:0] CHUNK = FILL_W'(WORD_W);
-  localparam logic [FILL_W-1:0] ACC_BITS = FILL_W'(ACC_W);
+  localparam logic [PIECE_LENGTH_W-1:0] PIECE_MAX = PIECE_LENGTH_W'(WORD_W);
 
   // ---------------------------------------------------------------------------
   // Command queue
@@ -97,157 +100,93 @@ module pav_ec_cabac_out
   // ---------------------------------------------------------------------------
 
   typedef enum logic [1:0] {
-    CURRENT_BITS    = 2'd0,
-    CURRENT_ELEMENT = 2'd1,
-    CURRENT_DRAIN   = 2'd2
-  } current_kind_e;
+    KIND_BITS    = 2'd0,
+    KIND_ELEMENT = 2'd1,
+    KIND_DRAIN   = 2'd2
+  } piece_kind_e;
 
-  logic                              current_valid;
-  current_kind_e                     current_kind;
-  logic                              head_pending;
-  logic                              head_bit;
-  logic                              run_bit;
-  logic          [OUTSTANDING_W-1:0] run_left;
-  logic          [       TAIL_W-1:0] tail;
-  logic          [TAIL_LENGTH_W-1:0] tail_length;
-  logic                              flush;
-  element_t                          element;
-
-  // ---------------------------------------------------------------------------
-  // Chunk out of the upper half
-  // ---------------------------------------------------------------------------
-
-  // The laying in works on the fill before this cycle's chunk leaves, so that
-  // out_ready only steers the last shift.
-  logic          [        ACC_W-1:0] acc;
-  logic          [       FILL_W-1:0] fill;
-  logic                              slot_free;
-  logic                              full_word;
-  logic                              emit_word;
-
-  assign slot_free = !out_valid || out_ready;
-  assign full_word = (fill >= CHUNK);
-  assign emit_word = slot_free && full_word;
+  logic                             current_valid;
+  piece_kind_e                      current_kind;
+  logic                             head_pending;
+  logic                             head_bit;
+  logic                             run_bit;
+  logic        [ OUTSTANDING_W-1:0] run_left;
+  logic        [        TAIL_W-1:0] tail;
+  logic        [ TAIL_LENGTH_W-1:0] tail_length;
+  logic                             flush;
+  element_t                         element;
 
   // ---------------------------------------------------------------------------
-  // Laying in head, run and tail
+  // Pieces of up to 32 bits
   // ---------------------------------------------------------------------------
 
-  logic              is_bits;
-  logic [FILL_W-1:0] room;
-  logic              head_take;
-  logic [FILL_W-1:0] room_after_head;
-  logic              head_clear;
-  logic [FILL_W-1:0] run_take;
-  logic              run_finish;
-  logic              tail_take;
-  logic [FILL_W-1:0] piece_length;
-  logic [ ACC_W-1:0] run_field;
-  logic [ ACC_W-1:0] tail_field;
-  logic [ ACC_W-1:0] piece;
-  logic              bits_done;
+  logic                             piece_valid;
+  logic                             piece_load;
+  logic                             is_bits;
+  logic        [PIECE_LENGTH_W-1:0] head_length;
+  logic        [PIECE_LENGTH_W-1:0] run_room;
+  logic        [PIECE_LENGTH_W-1:0] run_take;
+  logic                             whole;
+  logic        [PIECE_LENGTH_W-1:0] cut_length;
+  logic        [        WORD_W-1:0] cut_bits;
+  logic                             current_done;
 
-  assign is_bits         = current_valid && (current_kind == CURRENT_BITS);
-  assign room            = ACC_BITS - fill;
-  assign head_take       = is_bits && head_pending && (room != '0);
-  assign room_after_head = room - FILL_W'(head_take);
-  assign head_clear      = !head_pending || head_take;
+  assign is_bits     = current_valid && (current_kind == KIND_BITS);
+  assign head_length = PIECE_LENGTH_W'(head_pending);
+  assign run_room    = PIECE_MAX - head_length;
+
+  // The whole rest fits when the run leaves room for the tail
+  assign whole       = (run_left <= OUTSTANDING_W'(run_room - PIECE_LENGTH_W'(tail_length)));
 
   always_comb begin
-    run_take = '0;
-    if (is_bits && head_clear) begin
-      if (run_left < OUTSTANDING_W'(room_after_head)) begin
-        run_take = FILL_W'(run_left);
-      end else begin
-        run_take = room_after_head;
-      end
+    if (run_left < OUTSTANDING_W'(run_room)) begin
+      run_take = PIECE_LENGTH_W'(run_left);
+    end else begin
+      run_take = run_room;
     end
   end
 
-  assign run_finish = is_bits && head_clear && (run_left == OUTSTANDING_W'(run_take));
-  assign tail_take = run_finish && (FILL_W'(tail_length) <= room_after_head - run_take);
-  assign bits_done = tail_take;
-
-  assign piece_length = FILL_W'(head_take) + run_take + (tail_take ? FILL_W'(tail_length) : '0);
-
   always_comb begin
-    run_field = run_bit ? ~({ACC_W{1'b1}} >> run_take) : '0;
-    tail_field = {tail, {(ACC_W - TAIL_W) {1'b0}}} >> (FILL_W'(head_take) + run_take);
-    piece      = ({head_take && head_bit, {(ACC_W - 1) {1'b0}}}) |
-                 (run_field >> FILL_W'(head_take)) | (tail_take ? tail_field : '0);
+    cut_bits = {head_pending && head_bit, {(WORD_W - 1) {1'b0}}};
+    cut_bits = cut_bits | ((run_bit ? ~({WORD_W{1'b1}} >> run_take) : '0) >> head_length);
+    if (whole) begin
+      cut_bits = cut_bits | ({tail, {(WORD_W - TAIL_W) {1'b0}}} >> (head_length + run_take));
+    end
+    cut_length = head_length + run_take + (whole ? PIECE_LENGTH_W'(tail_length) : '0);
   end
 
-  // ---------------------------------------------------------------------------
-  // Elements and drains
-  // ---------------------------------------------------------------------------
-
-  logic                  emit_partial;
-  logic                  emit_element;
-  logic                  current_done;
-  element_t              emission;
-
-  // A partial chunk leaves from a register that was shifted into place in
-  // the cycle before, while the accumulator stood still.
-  logic     [WORD_W-1:0] partial_value;
-  logic                  partial_ready;
-
-  assign emit_partial = current_valid && (current_kind != CURRENT_BITS) && slot_free &&
-                        !full_word && (fill != '0) && partial_ready;
-  assign emit_element = current_valid && (current_kind == CURRENT_ELEMENT) && slot_free &&
-                        (fill == '0);
-
+  // A bits command ends with its whole piece, a flush then becomes a drain
   always_comb begin
     current_done = 1'b0;
-    if (current_valid) begin
-      case (current_kind)
-        CURRENT_BITS:    current_done = bits_done && !flush;
-        CURRENT_ELEMENT: current_done = emit_element;
-        CURRENT_DRAIN:   current_done = (fill == '0);
-        default:         current_done = 1'b1;
-      endcase
+    if (current_valid && piece_load) begin
+      current_done = (current_kind != KIND_BITS) || (whole && !flush);
     end
   end
 
   assign queue_pop = (!current_valid || current_done) && !queue_empty;
 
-  always_comb begin
-    if (emit_word) begin
-      emission = make_element(ELEM_BITS, acc[ACC_W-1-:WORD_W], LENGTH_W'(WORD_W));
-    end else if (emit_partial) begin
-      emission = make_element(ELEM_BITS, acc[ACC_W-1-:WORD_W] >> (CHUNK - fill), LENGTH_W'(fill));
-    end else begin
-      emission = element;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Registers
-  // ---------------------------------------------------------------------------
-
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       current_valid <= 1'b0;
-      current_kind  <= CURRENT_BITS;
+      current_kind  <= KIND_BITS;
       head_pending  <= 1'b0;
       run_left      <= '0;
       tail_length   <= '0;
       flush         <= 1'b0;
     end else if (queue_pop) begin
       current_valid <= 1'b1;
-      current_kind  <= head_command.is_element ? CURRENT_ELEMENT : CURRENT_BITS;
+      current_kind  <= head_command.is_element ? KIND_ELEMENT : KIND_BITS;
       head_pending  <= head_command.head_emit;
       run_left      <= head_command.run_length;
       tail_length   <= head_command.tail_length;
       flush         <= head_command.flush;
     end else if (current_done) begin
       current_valid <= 1'b0;
-    end else if (is_bits) begin
-      if (head_take) begin
-        head_pending <= 1'b0;
-      end
-      run_left <= run_left - OUTSTANDING_W'(run_take);
-      if (bits_done) begin
-        current_kind <= CURRENT_DRAIN;
+    end else if (is_bits && piece_load) begin
+      head_pending <= 1'b0;
+      run_left     <= run_left - OUTSTANDING_W'(run_take);
+      if (whole) begin
+        current_kind <= KIND_DRAIN;
       end
     end
   end
@@ -262,12 +201,81 @@ module pav_ec_cabac_out
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Piece register
+  // ---------------------------------------------------------------------------
+
+  piece_kind_e                      piece_kind;
+  logic        [        WORD_W-1:0] piece_bits;
+  logic        [PIECE_LENGTH_W-1:0] piece_length;
+  element_t                         piece_element;
+  logic                             piece_taken;
+
+  assign piece_load = !piece_valid || piece_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      piece_valid  <= 1'b0;
+      piece_kind   <= KIND_BITS;
+      piece_length <= '0;
+    end else if (piece_load) begin
+      piece_valid  <= current_valid;
+      piece_kind   <= current_kind;
+      piece_length <= is_bits ? cut_length : '0;
+    end
+  end
+
+  // Piece data
+  always_ff @(posedge clk) begin
+    if (piece_load) begin
+      piece_bits    <= cut_bits;
+      piece_element <= element;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Accumulator and chunks
+  // ---------------------------------------------------------------------------
+
+  logic [ ACC_W-1:0] acc;
+  logic [FILL_W-1:0] fill;
+  logic              slot_free;
+  logic              full_word;
+  logic              emit_word;
+  logic              lay_in;
+  logic              emit_partial;
+  logic              emit_element;
+  logic              marker;
+
+  assign slot_free = !out_valid || out_ready;
+  assign full_word = (fill >= CHUNK);
+  assign emit_word = slot_free && full_word;
+  assign marker    = piece_valid && (piece_kind != KIND_BITS);
+
+  // A piece goes in while the lower half is free, so it always fits
+  assign lay_in    = piece_valid && (piece_kind == KIND_BITS) && (fill <= CHUNK);
+
+  // A partial chunk leaves from a register that was shifted into place in
+  // the cycle before, while the accumulator stood still.
+  logic [WORD_W-1:0] partial_value;
+  logic              partial_ready;
+
+  assign emit_partial = marker && slot_free && !full_word && (fill != '0) && partial_ready;
+  assign emit_element = marker && (piece_kind == KIND_ELEMENT) && slot_free && (fill == '0);
+
+  always_comb begin
+    piece_taken = lay_in;
+    if (marker) begin
+      piece_taken = (fill == '0) && ((piece_kind == KIND_DRAIN) || slot_free);
+    end
+  end
+
   logic [ ACC_W-1:0] acc_laid;
   logic [FILL_W-1:0] fill_laid;
 
   // Bits beyond the fill are zero, which the laying in relies on
-  assign acc_laid  = acc | (piece >> fill);
-  assign fill_laid = fill + piece_length;
+  assign acc_laid  = lay_in ? acc | ({piece_bits, {WORD_W{1'b0}}} >> fill) : acc;
+  assign fill_laid = lay_in ? fill + FILL_W'(piece_length) : fill;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -289,13 +297,29 @@ module pav_ec_cabac_out
     if (!rst_n || clear) begin
       partial_ready <= 1'b0;
     end else begin
-      partial_ready <= !emit_word && !emit_partial && (piece_length == '0);
+      partial_ready <= !emit_word && !emit_partial && !lay_in;
     end
   end
 
   // Partial chunk, data only
   always_ff @(posedge clk) begin
     partial_value <= acc[ACC_W-1-:WORD_W] >> (CHUNK - fill);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output register
+  // ---------------------------------------------------------------------------
+
+  element_t emission;
+
+  always_comb begin
+    if (emit_word) begin
+      emission = make_element(ELEM_BITS, acc[ACC_W-1-:WORD_W], LENGTH_W'(WORD_W));
+    end else if (emit_partial) begin
+      emission = make_element(ELEM_BITS, partial_value, LENGTH_W'(fill));
+    end else begin
+      emission = piece_element;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -312,6 +336,6 @@ module pav_ec_cabac_out
     end
   end
 
-  assign busy = current_valid || !queue_empty || out_valid;
+  assign busy = current_valid || piece_valid || !queue_empty || out_valid;
 
 endmodule
