@@ -54,6 +54,13 @@ test-tq        every QP, intra and inter, chroma offsets, level clip, CAVLC
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
                emulation prevention
+test-ec-cabac  CABAC coder bit for bit against the model's coder: decisions on
+               random and repeated contexts, bypass runs steered into
+               outstanding runs of several hundred bits, terminate bins, I_PCM
+               flushes and engine starts, forwarded elements at the model's
+               bit position, abort, every initialization type at random QP,
+               random output stalls, every table entry against the model's,
+               and 20,000 bins without stalls in 20,000 cycles
 test-top       register map, push rules, queues, interrupt, resets, races
 ============== =================================================================
 
@@ -306,6 +313,8 @@ Checker              Cover points
 ``pav_clk_gate_chk`` reset with the gate closed
 ``pav_intra_chk``    each picture edge class, each 16x16 mode, each chroma
                      mode
+``pav_ec_cabac_chk`` outstanding run over 64 bits, carry, run cut into
+                     several pieces, command queue full, partial chunk
 ==================== =========================================================
 
 The cases of the window cache, integer and fractional search, mode decision,

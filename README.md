@@ -142,9 +142,10 @@ The following table gives the state of each part.
 | Transform, quantization, reconstruction | built with the CAVLC length and the I_PCM re-coding, without intra 4x4 | `make test-tq` |
 | Deblocking and reconstruction writer | built | `make test-dbk` |
 | Entropy coder (CAVLC), headers, ring writer | built | `make test-ec` |
+| CABAC arithmetic coder and context store | built, not yet instantiated by the entropy coder | `make test-ec-cabac` |
 | Rate control | fixed QP only | through the top-level tests |
 | Whole encoder, I and P pictures, CAVLC | built | `make test-top-encode`, `make test-top-streams` |
-| CABAC, intra 4x4, CBR and VBR, column refresh | specified, not built | none |
+| CABAC binarization and slice data, intra 4x4, CBR and VBR, column refresh | specified, not built | none |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac` |
 
 ## Measured results
@@ -167,9 +168,10 @@ per unit in `tools/README.rst`.
 | Transform and reconstruction, S3 | 340 cycles | 214 (intra 16x16 and I_PCM re-coding), 170 (inter), at QP 0 to 3 | `make test-tq` |
 | Motion compensation, S3 | inside 340 cycles | 87 cycles from decision to done | `make test-mc` |
 | Deblocking, S4 | 300 cycles | 255 cycles | `make test-dbk` |
+| CABAC coder rate without output stalls | one bin per cycle | 20,000 bins in 20,000 cycles | `make test-ec-cabac` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, transform) and 0.03 ns (integer search), not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, transform) and 0.03 ns (integer search), not repeated on the merged tree. The CABAC coder on its own meets it with 0.24 ns | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-ec-cabac` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
 | Formal proofs | every proof passes | 6 of 6 pass, 4 unbounded and 2 bounded (depths in the test plan) | `make formal` |
 | Wall time of `make check` from a clean clone, 8 cores | 10 minutes | 8 min 51 s and 11 min 8 s of wall time in two runs (54 and 67 min of CPU time), so the aim is not always met | `.ci/run` |
@@ -192,9 +194,11 @@ Each line gives an open point and its reason.
    searched rather than early-skipped, the transform fetches its six source
    strips one after another, and the integer search keeps its gate open
    while it waits in the skip check.
-3. CABAC, intra 4x4, CBR and VBR rate control, macroblock QP variation,
-   filler, the frame bit limit and column refresh are specified in
-   `doc/encoder.rst` and modelled in `dv/model`, but not built in the RTL.
+3. CABAC binarization and slice data, intra 4x4, CBR and VBR rate control,
+   macroblock QP variation, filler, the frame bit limit and column refresh
+   are specified in `doc/encoder.rst` and modelled in `dv/model`, but not
+   built in the RTL. The CABAC arithmetic coder is built and tested on its
+   own, and the entropy coder does not instantiate it yet.
    Mode decision has no inputs for forced modes yet.
 4. The model's CABAC streams decode with ffmpeg to the model's
    reconstruction (`make test-model-ffmpeg-cabac`), but only for I slices
@@ -256,3 +260,11 @@ Each line gives an open point and its reason.
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
+17. The CABAC coder forwards an ELEM_MB_END mark once every bit written
+    before it (clause 9.3.4.2 PutBit order) has left, so a bit count taken at
+    the mark counts written bits. `bits(k)` of `doc/encoder.rst` section 9.2
+    counts renormalization shifts instead. The two differ by the outstanding
+    bits, by the first bit of each engine start, which is never written, and
+    by the three bits that end a flush. The entropy coder must derive
+    `bits(k)` another way before rate control other than fixed QP runs under
+    CABAC.
