@@ -123,6 +123,8 @@ module pav_ec_cabac_arith
     range_next     = range_kept << shift;
     low_next       = low_sum[LOW_W-1:0] << shift;
     case (interval_kind)
+      BIN_DECISION: begin
+      end
       BIN_BYPASS: begin
         carry          = bypass_sum[LOW_W+1];
         shifted_bits   = {bypass_sum[LOW_W], {(BITS_W - 1) {1'b0}}};

@@ -44,6 +44,9 @@ module pav_ec_cabac_chk
 );
 
   localparam logic [QP_W-1:0] QP_MAX = QP_W'(51);
+  localparam logic [CTX_INDEX_W-1:0] CTX_LIMIT = CTX_INDEX_W'(CTX_COUNT);
+  localparam logic [LENGTH_W-1:0] CODE_LENGTH_MAX = LENGTH_W'(33);
+  localparam logic [OUTSTANDING_W-1:0] LONG_RUN = OUTSTANDING_W'(64);
   localparam logic [8:0] RANGE_HALF = 9'd256;
   localparam logic [OUTSTANDING_W-1:0] OUTSTANDING_LIMIT = {OUTSTANDING_W{1'b1}} - 64;
 
@@ -67,7 +70,7 @@ module pav_ec_cabac_chk
 
   a_context_index :
   assert property (bin_valid && bin_ready && (bin.kind == BIN_DECISION) |->
-                   (bin.ctx_index < CTX_INDEX_W'(CTX_COUNT)) && (bin.ctx_index != CTX_TERMINATE));
+                   (bin.ctx_index < CTX_LIMIT) && (bin.ctx_index != CTX_TERMINATE));
 
   a_bin_kind :
   assert property (bin_valid |-> bin.kind inside {BIN_DECISION, BIN_BYPASS, BIN_TERMINATE,
@@ -119,14 +122,14 @@ module pav_ec_cabac_chk
 
   a_chunk_length :
   assert property (out_valid && (out_element.kind == ELEM_BITS) |->
-                   (out_element.length != '0) && (out_element.length <= LENGTH_W'(33)));
+                   (out_element.length != '0) && (out_element.length <= CODE_LENGTH_MAX));
 
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
 
   c_long_outstanding_run :
-  cover property (outstanding > OUTSTANDING_W'(64));
+  cover property (outstanding > LONG_RUN);
 
   c_carry :
   cover property (resolve_valid && resolve_carry);
