@@ -251,7 +251,11 @@ Each line gives an open point and its reason.
     candidate row selection match a row that is only reached while no row is
     selected), but no equivalence proof has been run and both waivers are
     used. They are listed in `dv/mutants/known.tsv`. M30 is proved
-    equivalent (`make prove-m30`).
+    equivalent (`make prove-m30`), and so is M47 (`make prove-m47`). M50
+    survives `make test-ec-cabac`: it makes the CABAC coder's leading-zero
+    loop read one bit past the end of the range, which Verilator reads as
+    0, so only a four-state run could show it. It is listed in
+    `dv/mutants/known.tsv` as well.
 14. The test plan cases of section 3.6 are not written: the colour change
     at equal luma and the one-sample stripes under a half-sample skip
     vector, CABAC I_PCM at QP 0, and the two CBR cases. The top-level harness
