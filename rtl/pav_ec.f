@@ -1,4 +1,5 @@
 rtl/ec/pav_ec_pkg.sv
+rtl/ec/pav_ec_cabac_bin_pkg.sv
 rtl/ec/pav_ec_coeff_token_tab.sv
 rtl/ec/pav_ec_total_zeros_tab.sv
 rtl/ec/pav_ec_run_before_tab.sv
@@ -12,4 +13,9 @@ rtl/ec/pav_ec_emit.sv
 rtl/ec/pav_ec_pack.sv
 rtl/ec/pav_ec_epb.sv
 rtl/ec/pav_ec_bsw.sv
+rtl/ec/pav_ec_cabac_bin_nbr.sv
+rtl/ec/pav_ec_cabac_bin_hdr.sv
+rtl/ec/pav_ec_cabac_bin_res.sv
+rtl/ec/pav_ec_cabac_bin_emit.sv
+rtl/ec/pav_ec_cabac_bin.sv
 rtl/ec/pav_ec.sv

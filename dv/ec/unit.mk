@@ -21,3 +21,19 @@ test-ec:
 	$(VERILATOR) $(VFLAGS_TB) --top-module pav_ec_tb -Mdir $(EC_BUILD)/w64 -GAXI_DATA_WIDTH=64 \
 	  -GMAX_WIDTH=352 $(EC_RTL) $(EC_ENGINE) dv/ec/pav_ec_tb.sv $(EC_CPP)
 	$(EC_BUILD)/w64/Vpav_ec_tb +verilator+rand+reset+2 +verilator+seed+2
+
+# CABAC binarizer against the model's binarization
+EC_CABAC_BIN_BUILD := $(BUILD)/ec/cabac_bin
+EC_CABAC_BIN_CPP   := -CFLAGS -I$(CURDIR)/dv/model dv/ec/pav_ec_cabac_bin_ref.cpp \
+                      dv/model/pav_cabac.cpp dv/model/pav_cavlc.cpp
+EC_CABAC_BIN_RTL   := -f $(RTL)/pav_sram_models.f -f $(RTL)/pav_common.f -f $(RTL)/pav_ec.f \
+                      $(RTL)/lib/pav_fifo_chk.sv $(RTL)/ec/pav_ec_cabac_bin_chk.sv
+
+.PHONY: test-ec-cabac-bin
+test-ec-cabac-bin:
+	$(VERILATOR) $(VFLAGS_TB) --top-module pav_ec_cabac_bin_tb -Mdir $(EC_CABAC_BIN_BUILD) \
+	  $(EC_CABAC_BIN_RTL) dv/ec/pav_ec_cabac_bin_tb.sv $(EC_CABAC_BIN_CPP)
+	$(EC_CABAC_BIN_BUILD)/Vpav_ec_cabac_bin_tb $(EC_RUN)
+	$(VERILATOR) $(VFLAGS_TB) --top-module pav_ec_cabac_bin_tb -Mdir $(EC_CABAC_BIN_BUILD)/w352 \
+	  -GMAX_WIDTH=352 $(EC_CABAC_BIN_RTL) dv/ec/pav_ec_cabac_bin_tb.sv $(EC_CABAC_BIN_CPP)
+	$(EC_CABAC_BIN_BUILD)/w352/Vpav_ec_cabac_bin_tb +verilator+rand+reset+2 +verilator+seed+2
