@@ -193,7 +193,7 @@ module pav_ec_cabac_bin
     next_block        = '0;
     next_block_valid  = 1'b0;
     for (int candidate = SYNTAX_WORDS - 1; candidate >= 0; candidate--) begin
-      if (blocks_present[candidate]) begin
+      if (blocks_present_q[candidate]) begin
         first_block       = SYNTAX_WORD_INDEX_W'(unsigned'(candidate));
         first_block_valid = 1'b1;
       end
@@ -201,20 +201,6 @@ module pav_ec_cabac_bin
         next_block       = SYNTAX_WORD_INDEX_W'(unsigned'(candidate));
         next_block_valid = 1'b1;
       end
-    end
-  end
-
-  // First block of the macroblock, kept from its start
-  logic [SYNTAX_WORD_INDEX_W-1:0] first_block_q;
-  logic                           first_block_valid_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      first_block_q       <= '0;
-      first_block_valid_q <= 1'b0;
-    end else if (mb_start) begin
-      first_block_q       <= first_block;
-      first_block_valid_q <= first_block_valid;
     end
   end
 
@@ -493,9 +479,9 @@ module pav_ec_cabac_bin
               pcm_word  <= '0;
               pcm_part  <= '0;
             end else if ((step < STEP_END_OF_SLICE) && (next_step >= STEP_END_OF_SLICE) &&
-                         first_block_valid_q) begin
+                         first_block_valid) begin
               state        <= SEQ_BLOCKS;
-              block        <= first_block_q;
+              block        <= first_block;
               block_loaded <= 1'b0;
               level_phase  <= 1'b0;
             end else if (next_step == STEP_NONE) begin

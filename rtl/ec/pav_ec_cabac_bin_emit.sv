@@ -35,6 +35,8 @@ module pav_ec_cabac_bin_emit
 
   localparam int PHASES = 8;
   localparam int EG_W = SUFFIX_W + 1;
+  localparam int EG_BITS_W = 2 ** SUFFIX_K_W;
+  localparam int FIXED_INDEX_W = $clog2(FIXED_BINS);
 
   phase_e                  phase;
   logic                    fresh;  // the head descriptor has not started
@@ -101,12 +103,14 @@ module pav_ec_cabac_bin_emit
   logic                          eg_one;
   logic [              EG_W-1:0] eg_step;
   logic [$clog2(UNARY_CTXS)-1:0] unary_select;
-  logic [     FIXED_COUNT_W-1:0] fixed_index;
+  logic [     FIXED_INDEX_W-1:0] fixed_index;
+  logic [         EG_BITS_W-1:0] eg_bits;
 
   assign take          = !desc_empty && (!bin_valid || bin_ready);
   assign position      = POSITION_W'(index);
   assign position_next = position + 1'b1;
-  assign fixed_index   = FIXED_COUNT_W'(index);
+  assign fixed_index   = FIXED_INDEX_W'(index);
+  assign eg_bits       = EG_BITS_W'(eg_value);
   assign eg_step       = EG_W'(1) << eg_k;
   assign eg_one        = (eg_value >= eg_step);
   assign unary_select  = (index >= UNARY_W'(UNARY_CTXS - 1)) ? 3'(UNARY_CTXS - 1) : 3'(index);
@@ -130,7 +134,7 @@ module pav_ec_cabac_bin_emit
         bit_value     = desc.fixed[fixed_index].value;
         bit_terminate = desc.fixed[fixed_index].terminate;
         bit_ctx       = desc.fixed[fixed_index].ctx_index;
-        phase_end     = (fixed_index == desc.fixed_count - 1'b1);
+        phase_end     = (FIXED_COUNT_W'(fixed_index) == desc.fixed_count - 1'b1);
       end
       PHASE_UNARY: begin
         bit_value = (index < desc.ones);
@@ -143,7 +147,7 @@ module pav_ec_cabac_bin_emit
         phase_end  = !eg_one && (eg_k == '0);
       end
       PHASE_EG_BITS: begin
-        bit_value  = eg_value[eg_k-1'b1];
+        bit_value  = eg_bits[eg_k-1'b1];
         bit_bypass = 1'b1;
         phase_end  = (eg_k == SUFFIX_K_W'(1));
       end
