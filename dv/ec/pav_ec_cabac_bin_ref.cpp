@@ -71,7 +71,20 @@ struct Expected {
   int elem_length;
 };
 
+// Corners the stimulus reached, over all frames
+enum Stat {
+  kStatTypes     = 0,   // eight counts by type
+  kStatSkipRuns  = 8,   // two or more P_Skip in a row
+  kStatPcmInside = 9,   // I_PCM neither first nor last
+  kStatPcmAbove  = 10,  // I_PCM top neighbour
+  kStatLongLevel = 11,  // levels of 2^14 and more
+  kStatMvdEscape = 12,  // vector differences of 9 and more
+  kStatChromaAc  = 13,  // coded_block_pattern chroma 2
+  kStats         = 14
+};
+
 struct State {
+  long                  stats[kStats] = {};
   std::vector<Mb>       mbs;
   std::vector<Expected> expected;
   std::mt19937          rng;
@@ -325,6 +338,22 @@ extern "C" int cb_gen_frame(int width_mbs, int height_mbs, int p_slice, int styl
   std::vector<CabacMacroblock> models;
   for (int i = 0; i < total; i++) models.push_back(model_mb(g.mbs[i], p_slice != 0, i == total - 1));
 
+  for (int i = 0; i < total; i++) {
+    const Mb &mb = g.mbs[i];
+    g.stats[kStatTypes + mb.type]++;
+    if (i > 0 && mb.type == kSkip && g.mbs[i - 1].type == kSkip) g.stats[kStatSkipRuns]++;
+    if (mb.type == kIPcm && i > 0 && i < total - 1) g.stats[kStatPcmInside]++;
+    if (i >= width_mbs && g.mbs[i - width_mbs].type == kIPcm) g.stats[kStatPcmAbove]++;
+    if (mb.cbp_chroma == 2) g.stats[kStatChromaAc]++;
+    for (int part = 0; part < 4; part++)
+      for (int c = 0; c < 2; c++)
+        if (std::abs(mb.mvd[part][c]) >= 9) g.stats[kStatMvdEscape]++;
+    if (mb.type != kIPcm)
+      for (int w = 0; w < kWords; w++)
+        for (int k = 0; k < 16; k++)
+          if (((mb.coded >> w) & 1) && std::abs(mb.words[w][k]) >= 16384) g.stats[kStatLongLevel]++;
+  }
+
   push_element(kStart, 0, 0, 0);
   for (int i = 0; i < total; i++) {
     const int      x = i % width_mbs;
@@ -383,6 +412,8 @@ extern "C" int cb_mb_field(int mb, int field) {
 }
 
 extern "C" int cb_mb_level(int mb, int word, int pos) { return g.mbs[size_t(mb)].words[word][pos]; }
+
+extern "C" int cb_stat(int index) { return int(g.stats[index]); }
 
 extern "C" int cb_expected_count() { return int(g.expected.size()); }
 

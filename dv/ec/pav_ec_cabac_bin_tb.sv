@@ -33,6 +33,7 @@ module pav_ec_cabac_bin_tb;
     int pos
   );
   import "DPI-C" function int cb_expected_count();
+  import "DPI-C" function int cb_stat(int index);
   import "DPI-C" function int cb_expected(
     int index,
     int field
@@ -143,6 +144,10 @@ module pav_ec_cabac_bin_tb;
   int  run_percent;
   int  bins_checked;
   bit  slice_seen;
+  int  abort_at;
+  int  aborts;
+  bit  abort_request;
+  bit  aborted;
 
   function automatic string kind_name(input int kind);
     case (kind)
@@ -163,7 +168,14 @@ module pav_ec_cabac_bin_tb;
       run       <= 1'b0;
     end else begin
       ready_next = ($urandom_range(0, 99) >= stall_percent);
-      if (bin_valid && ready_next) begin
+      if (bin_valid && aborted) begin
+        errors++;
+        if (errors < 10) $display("ERROR bin offered after the frame was aborted");
+      end
+      if (bin_valid && ready_next && !aborted) begin
+        if ((abort_at >= 0) && (expected_index >= abort_at)) begin
+          abort_request = 1'b1;
+        end
         if (expected_index >= expected_total) begin
           errors++;
           if (errors < 10) $display("ERROR bin past the end of the frame, kind %0d", bin.kind);
@@ -215,11 +227,12 @@ module pav_ec_cabac_bin_tb;
   task automatic write_mb(input int index, input int width_mbs, input int total);
     mb_syntax_t record;
     logic [SYNTAX_WORDS-1:0] coded;
-    while (free_slots == 0) @(negedge clk);
+    while ((free_slots == 0) && !abort_request) @(negedge clk);
     repeat ($urandom_range(0, s3_gap_max)) @(negedge clk);
+    if (abort_request) return;
     coded = SYNTAX_WORDS'(cb_mb_field(index, 6));
     for (int word = 0; word < SYNTAX_WORDS; word++) begin
-      if (coded[word]) begin
+      if (coded[word] && !abort_request) begin
         logic [SYNTAX_WORD_W-1:0] data;
         for (int pos = 0; pos < BLOCKS_4X4; pos++) begin
           data[LEVEL_W*pos+:LEVEL_W] = LEVEL_W'(cb_mb_level(index, word, pos));
@@ -232,6 +245,7 @@ module pav_ec_cabac_bin_tb;
       end
     end
     coef_valid                = 1'b0;
+    if (abort_request) return;
 
     record                    = '0;
     record.pos.x              = MB_X_W'(index % width_mbs);
@@ -277,13 +291,16 @@ module pav_ec_cabac_bin_tb;
   longint measured_mbs;
 
   task automatic run_frame(input int width_mbs, input int height_mbs, input bit p,
-                           input int style, input bit measure);
+                           input int style, input bit measure, input int abort_after = -1);
     int     total;
     int     start_cycle;
     total          = cb_gen_frame(width_mbs, height_mbs, int'(p), style);
     expected_total = cb_expected_count();
     expected_index = 0;
     slice_seen     = 1'b0;
+    abort_at       = abort_after;
+    abort_request  = 1'b0;
+    aborted        = 1'b0;
     p_slice        = p;
     frame_start    = 1'b1;
     @(negedge clk);
@@ -292,6 +309,27 @@ module pav_ec_cabac_bin_tb;
     for (int index = 0; index < total; index++) begin
       write_mb(index, width_mbs, total);
     end
+
+    // An abort clears the unit and its syntax buffer in mid-frame
+    if (abort_after >= 0) begin
+      while (!abort_request && (!slice_seen || busy || (expected_index < expected_total))) begin
+        @(negedge clk);
+      end
+      if (abort_request) aborts++;
+      clear = 1'b1;
+      @(negedge clk);
+      clear   = 1'b0;
+      aborted = 1'b1;
+      s3_slot = 0;
+      repeat (2) @(negedge clk);
+      if (busy) begin
+        errors++;
+        $display("ERROR binarizer busy after the abort of bin %0d", expected_index);
+      end
+      aborted = 1'b0;
+      return;
+    end
+
     while (!slice_seen || busy || (expected_index < expected_total)) @(negedge clk);
     if (measure) begin
       measured_cycles += longint'(cycle - start_cycle);
@@ -321,6 +359,10 @@ module pav_ec_cabac_bin_tb;
     measured_mbs    = 0;
     s3_slot         = 0;
     s3_gap_max      = 3;
+    abort_at        = -1;
+    aborts          = 0;
+    abort_request   = 1'b0;
+    aborted         = 1'b0;
     stall_percent   = 30;
     run_percent     = 90;
     clear           = 1'b0;
@@ -366,6 +408,15 @@ module pav_ec_cabac_bin_tb;
     run_frame((MAX_WIDTH + MB_SIZE - 1) / MB_SIZE, 2, 1'b1, 3, 1'b0);
     frames += 2;
 
+    // Aborts in mid-frame, each followed by a whole frame
+    for (int frame = 0; frame < 6; frame++) begin
+      stall_percent = 30;
+      s3_gap_max    = 2;
+      run_frame(5, 3, frame % 2 == 1, frame % 5, 1'b0, $urandom_range(1, 3000));
+      run_frame(3, 2, 1'b1, 2, 1'b0);
+      frames += 2;
+    end
+
     // Bin rate without stalls, every style in I and P frames
     stall_percent = 0;
     for (int style = 0; style < 5; style++) begin
@@ -374,7 +425,24 @@ module pav_ec_cabac_bin_tb;
       frames += 2;
     end
 
-    $display("ec_cabac_bin: %0d frames, %0d bins checked", frames, bins_checked);
+    $display("ec_cabac_bin: %0d frames, %0d bins checked, %0d aborts", frames, bins_checked,
+             aborts);
+    $display("ec_cabac_bin: macroblocks P_Skip %0d, P_L0_16x16 %0d, P_L0_L0_16x8 %0d, P_L0_L0_8x16 %0d, P_8x8 %0d, I_16x16 %0d, I_NxN %0d, I_PCM %0d",
+             cb_stat(0), cb_stat(1), cb_stat(2), cb_stat(3), cb_stat(4), cb_stat(5), cb_stat(6),
+             cb_stat(7));
+    $display("ec_cabac_bin: %0d skips after a skip, %0d I_PCM inside a slice, %0d below an I_PCM, %0d levels of 16384 and more, %0d vector differences of 9 and more, %0d chroma AC patterns",
+             cb_stat(8), cb_stat(9), cb_stat(10), cb_stat(11), cb_stat(12), cb_stat(13));
+    // Every corner the test is named for must have been reached
+    for (int index = 0; index < 14; index++) begin
+      if (cb_stat(index) == 0) begin
+        errors++;
+        $display("ERROR stimulus corner %0d never reached", index);
+      end
+    end
+    if (aborts == 0) begin
+      errors++;
+      $display("ERROR no abort in mid-frame");
+    end
     $display("ec_cabac_bin: %0d cycles for %0d bins and elements of %0d macroblocks without stalls, %0.1f cycles per macroblock above one per bin",
              measured_cycles, measured_bins, measured_mbs,
              real'(measured_cycles - measured_bins) / real'(measured_mbs));
