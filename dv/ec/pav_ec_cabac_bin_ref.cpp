@@ -175,6 +175,12 @@ Mb random_mb(bool p_slice, int style) {
 
   // Fields a macroblock does not carry hold stray values, as the record may
   if (chance(20)) mb.qp_delta = rand_int(-26, 25);
+  if (chance(20)) {
+    mb.cbp_luma    = rand_int(0, 15);
+    mb.cbp_chroma  = rand_int(0, 2);
+    mb.i16_mode    = rand_int(0, 3);
+    mb.chroma_mode = rand_int(0, 3);
+  }
   if (mb.type == kSkip) return mb;
   if (mb.type == kIPcm) {
     for (int s = 0; s < 384; s++) mb.words[s / 16][s % 16] = chance(20) ? 0 : rand_int(0, 255);
@@ -189,6 +195,8 @@ Mb random_mb(bool p_slice, int style) {
   const int density = rand_int(0, 3) == 0 ? 0 : rand_int(5, 90);
   mb.i16_mode       = rand_int(0, 3);
   mb.chroma_mode    = rand_int(0, 3);
+  mb.cbp_luma       = 0;
+  mb.cbp_chroma     = 0;
   if (mb.type == kI4x4) {
     for (int k = 0; k < 16; k++) {
       mb.prev[k]      = chance(50);
