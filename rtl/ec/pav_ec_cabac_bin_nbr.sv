@@ -5,7 +5,9 @@
 
 // The coded_block_flags of the current macroblock are kept until it ends. Then
 // its right edge goes to flip-flops for the next macroblock and its bottom edge
-// to the context row, one entry per macroblock column.
+// to the context row, one entry per macroblock column. A row entry holds either
+// the vector differences of an inter macroblock or the flags of an intra one
+// in the same bits, which keeps it at 64 bits, the width of one macro.
 module pav_ec_cabac_bin_nbr
   import pav_pkg::*;
   import pav_ec_pkg::*;
@@ -41,7 +43,25 @@ module pav_ec_cabac_bin_nbr
 
   localparam int COLUMNS = (MAX_WIDTH + MB_SIZE - 1) / MB_SIZE;
   localparam int ROW_ADDR_W = (COLUMNS > 1) ? $clog2(COLUMNS) : 1;
-  localparam int ENTRY_W = $bits(nbr_t);
+  localparam int MOTION_W = 8 * ABS_MVD_W;
+
+  // Macroblock kinds of a row entry
+  localparam logic [1:0] KIND_INTER = 2'd0;
+  localparam logic [1:0] KIND_SKIP = 2'd1;
+  localparam logic [1:0] KIND_PCM = 2'd2;
+  localparam logic [1:0] KIND_INTRA = 2'd3;
+
+  typedef struct packed {
+    logic [1:0]          kind;
+    logic [1:0]          cbp_luma;
+    logic [1:0]          cbp_chroma;
+    logic [3:0]          luma_coded;
+    logic [1:0]          chroma_dc_coded;
+    logic [1:0][1:0]     chroma_ac_coded;
+    logic [MOTION_W-1:0] motion;  // mvd_x and mvd_y, or the intra flags
+  } row_entry_t;
+
+  localparam int ENTRY_W = $bits(row_entry_t);
 
   localparam logic [SYNTAX_WORD_INDEX_W-1:0] LUMA_AC0 = SYNTAX_WORD_INDEX_W'(SYN_LUMA_AC0);
   localparam logic [SYNTAX_WORD_INDEX_W-1:0] LUMA_AC15 = SYNTAX_WORD_INDEX_W'(SYN_LUMA_AC0 + 15);
@@ -175,7 +195,31 @@ module pav_ec_cabac_bin_nbr
   // Context row
   // ---------------------------------------------------------------------------
 
-  logic [ENTRY_W-1:0] top_entry;
+  row_entry_t row_write;
+  row_entry_t row_read;
+
+  always_comb begin
+    row_write.cbp_luma        = bottom_edge.cbp_luma;
+    row_write.cbp_chroma      = bottom_edge.cbp_chroma;
+    row_write.luma_coded      = bottom_edge.luma_coded;
+    row_write.chroma_dc_coded = bottom_edge.chroma_dc_coded;
+    row_write.chroma_ac_coded = bottom_edge.chroma_ac_coded;
+    if (bottom_edge.skip) begin
+      row_write.kind   = KIND_SKIP;
+      row_write.motion = '0;
+    end else if (bottom_edge.pcm) begin
+      row_write.kind   = KIND_PCM;
+      row_write.motion = '0;
+    end else if (intra) begin
+      row_write.kind   = KIND_INTRA;
+      row_write.motion = MOTION_W'({
+        bottom_edge.intra4, bottom_edge.chroma_nonzero, bottom_edge.luma_dc_coded
+      });
+    end else begin
+      row_write.kind   = KIND_INTER;
+      row_write.motion = {bottom_edge.mvd_x, bottom_edge.mvd_y};
+    end
+  end
 
   // Read at the start of a macroblock below the first row, written at its end
   pav_ram_sp #(
@@ -186,11 +230,25 @@ module pav_ec_cabac_bin_nbr
       .sel  (mb_end || (mb_start && start_has_top)),
       .write(mb_end),
       .addr (mb_end ? mb.pos.x[ROW_ADDR_W-1:0] : start_x[ROW_ADDR_W-1:0]),
-      .wdata(bottom_edge),
+      .wdata(row_write),
       .wmask('1),
-      .rdata(top_entry)
+      .rdata(row_read)
   );
 
-  assign top = nbr_t'(top_entry);
+  always_comb begin
+    logic top_intra;
+    top_intra           = (row_read.kind == KIND_INTRA);
+    top.skip            = (row_read.kind == KIND_SKIP);
+    top.pcm             = (row_read.kind == KIND_PCM);
+    top.intra4          = top_intra && row_read.motion[2];
+    top.chroma_nonzero  = top_intra && row_read.motion[1];
+    top.luma_dc_coded   = top_intra && row_read.motion[0];
+    top.cbp_luma        = row_read.cbp_luma;
+    top.cbp_chroma      = row_read.cbp_chroma;
+    top.luma_coded      = row_read.luma_coded;
+    top.chroma_dc_coded = row_read.chroma_dc_coded;
+    top.chroma_ac_coded = row_read.chroma_ac_coded;
+    {top.mvd_x, top.mvd_y} = top_intra ? '0 : row_read.motion;
+  end
 
 endmodule
