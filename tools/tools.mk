@@ -173,14 +173,20 @@ SYN_dbk_PARAMS    := MAX_WIDTH=1920 DATA_W=128
 SYN_ec_PARAMS     := MAX_WIDTH=1920 DATA_W=128
 SYN_rc_PARAMS     :=
 
+# Modules built ahead of the unit top that will instantiate them, each with the
+# file list of its unit. They run on their own target, outside make synth.
+SYN_EXTRA_UNITS         := ec_cabac_bin
+SYN_ec_cabac_bin_LIST   := ec
+SYN_ec_cabac_bin_PARAMS := MAX_WIDTH=1920
+
 # Design sources of a unit, with the clock gate wrapper on its cell branch
-syn_sources = $(filter-out $(CELL_SOURCES),$(shell sh syn/flist.sh $(RTL)/pav_common.f $(RTL)/pav_$(1).f)) \
+syn_sources = $(filter-out $(CELL_SOURCES),$(shell sh syn/flist.sh $(RTL)/pav_common.f $(RTL)/pav_$(or $(SYN_$(1)_LIST),$(1)).f)) \
               $(RTL)/lib/pav_clk_gate.sv
 
 # Units whose file list is in the tree, in pipeline order
 SYN_UNITS := $(foreach unit,ctrl axi wcache ime fme intra md tq mc dbk ec rc,$(if $(wildcard $(RTL)/pav_$(unit).f),$(unit)))
 
-.PHONY: synth $(addprefix synth-,$(SYN_UNITS))
+.PHONY: synth $(addprefix synth-,$(SYN_UNITS) $(SYN_EXTRA_UNITS))
 
 # Every unit runs, then the table is written and the target fails if a unit
 # has no netlist, misses the clock or has a warning that is not waived
@@ -194,7 +200,7 @@ synth:
 	if [ -n "$$failed" ] || [ $$table -ne 0 ]; then echo "FAIL synth:$$failed"; exit 1; fi; \
 	echo "PASS synth ($(words $(SYN_UNITS)) units)"
 
-$(addprefix synth-,$(SYN_UNITS)): synth-%:
+$(addprefix synth-,$(SYN_UNITS) $(SYN_EXTRA_UNITS)): synth-%:
 	@rm -rf $(SYN_BUILD)/$*
 	@mkdir -p $(SYN_BUILD)/$*
 	@command -v $(GATESYN) > /dev/null || { echo "FAIL synth-$*: synthesis tool missing"; exit 1; }
