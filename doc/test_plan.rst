@@ -54,6 +54,13 @@ test-tq        every QP, intra and inter, chroma offsets, level clip, CAVLC
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
                emulation prevention
+test-ec-       CABAC binarizer through the syntax buffer against the model's
+cabac-bin      bins: I and P frames of every macroblock type, P_Skip runs,
+               I_PCM inside the slice and above later rows, neighbour
+               contexts at every picture edge at widths of 1 to 120
+               macroblocks, levels to the 16-bit limit, vector differences
+               of any size, stray fields in records, aborts, stalls on both
+               sides
 test-top       register map, push rules, queues, interrupt, resets, races
 ============== =================================================================
 

@@ -142,6 +142,7 @@ The following table gives the state of each part.
 | Transform, quantization, reconstruction | built with the CAVLC length and the I_PCM re-coding, without intra 4x4 | `make test-tq` |
 | Deblocking and reconstruction writer | built | `make test-dbk` |
 | Entropy coder (CAVLC), headers, ring writer | built | `make test-ec` |
+| CABAC binarizer | built, not yet instantiated in the entropy coder | `make test-ec-cabac-bin` |
 | Rate control | fixed QP only | through the top-level tests |
 | Whole encoder, I and P pictures, CAVLC | built | `make test-top-encode`, `make test-top-streams` |
 | CABAC, intra 4x4, CBR and VBR, column refresh | specified, not built | none |
@@ -167,6 +168,7 @@ per unit in `tools/README.rst`.
 | Transform and reconstruction, S3 | 340 cycles | 214 (intra 16x16 and I_PCM re-coding), 170 (inter), at QP 0 to 3 | `make test-tq` |
 | Motion compensation, S3 | inside 340 cycles | 87 cycles from decision to done | `make test-mc` |
 | Deblocking, S4 | 300 cycles | 255 cycles | `make test-dbk` |
+| CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
 | Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, transform) and 0.03 ns (integer search), not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme` |
