@@ -4,7 +4,6 @@
 // -----------------------------------------------------------------------------
 
 module pav_ec_cabac_bin_emit
-  import pav_pkg::*;
   import pav_ec_pkg::*;
   import pav_ec_cabac_bin_pkg::*;
 (

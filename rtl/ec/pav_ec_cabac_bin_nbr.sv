@@ -10,7 +10,6 @@
 // in the same bits, which keeps it at 64 bits, the width of one macro.
 module pav_ec_cabac_bin_nbr
   import pav_pkg::*;
-  import pav_ec_pkg::*;
   import pav_ec_cabac_bin_pkg::*;
 #(
     parameter int MAX_WIDTH = 1920
