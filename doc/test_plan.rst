@@ -61,6 +61,13 @@ test-ec-cabac  CABAC coder bit for bit against the model's coder: decisions on
                bit position, abort, every initialization type at random QP,
                random output stalls, every table entry against the model's,
                and 20,000 bins without stalls in 20,000 cycles
+test-ec-       CABAC binarizer through the syntax buffer against the model's
+cabac-bin      bins: I and P frames of every macroblock type, P_Skip runs,
+               I_PCM inside the slice and above later rows, neighbour
+               contexts at every picture edge at widths of 1 to 120
+               macroblocks, levels to the 16-bit limit, vector differences
+               of any size, stray fields in records, aborts, stalls on both
+               sides
 test-top       register map, push rules, queues, interrupt, resets, races
 ============== =================================================================
 

@@ -1,4 +1,5 @@
 rtl/ec/pav_ec_pkg.sv
+rtl/ec/pav_ec_cabac_bin_pkg.sv
 rtl/ec/pav_ec_coeff_token_tab.sv
 rtl/ec/pav_ec_total_zeros_tab.sv
 rtl/ec/pav_ec_run_before_tab.sv
@@ -18,4 +19,9 @@ rtl/ec/pav_ec_cabac_ctx.sv
 rtl/ec/pav_ec_cabac_arith.sv
 rtl/ec/pav_ec_cabac_out.sv
 rtl/ec/pav_ec_cabac.sv
+rtl/ec/pav_ec_cabac_bin_nbr.sv
+rtl/ec/pav_ec_cabac_bin_hdr.sv
+rtl/ec/pav_ec_cabac_bin_res.sv
+rtl/ec/pav_ec_cabac_bin_emit.sv
+rtl/ec/pav_ec_cabac_bin.sv
 rtl/ec/pav_ec.sv

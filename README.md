@@ -143,6 +143,7 @@ The following table gives the state of each part.
 | Deblocking and reconstruction writer | built | `make test-dbk` |
 | Entropy coder (CAVLC), headers, ring writer | built | `make test-ec` |
 | CABAC arithmetic coder and context store | built, not yet instantiated by the entropy coder | `make test-ec-cabac` |
+| CABAC binarizer | built, not yet instantiated in the entropy coder | `make test-ec-cabac-bin` |
 | Rate control | fixed QP only | through the top-level tests |
 | Whole encoder, I and P pictures, CAVLC | built | `make test-top-encode`, `make test-top-streams` |
 | CABAC binarization and slice data, intra 4x4, CBR and VBR, column refresh | specified, not built | none |
@@ -169,6 +170,7 @@ per unit in `tools/README.rst`.
 | Motion compensation, S3 | inside 340 cycles | 87 cycles from decision to done | `make test-mc` |
 | Deblocking, S4 | 300 cycles | 255 cycles | `make test-dbk` |
 | CABAC coder rate without output stalls | one bin per cycle | 20,000 bins in 20,000 cycles | `make test-ec-cabac` |
+| CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
 | Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, transform) and 0.03 ns (integer search), not repeated on the merged tree. The CABAC coder on its own meets it with 0.24 ns | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-ec-cabac` |
