@@ -173,19 +173,26 @@ SYN_dbk_PARAMS    := MAX_WIDTH=1920 DATA_W=128
 SYN_ec_PARAMS     := MAX_WIDTH=1920 DATA_W=128
 SYN_rc_PARAMS     :=
 
+# Modules built ahead of the unit top that will instantiate them, each with the
+# file list of its unit. They run on their own target, outside make synth.
+SYN_EXTRA_UNITS         := ec_cabac_bin
+SYN_ec_cabac_bin_LIST   := ec
+SYN_ec_cabac_bin_PARAMS := MAX_WIDTH=1920
+
 # The transform's length report reads the entropy coder's tables and nC store
 SYN_tq_SHARED := $(addprefix $(RTL)/ec/,pav_ec_pkg.sv pav_ec_nc.sv pav_ec_coeff_token_tab.sv \
                  pav_ec_total_zeros_tab.sv pav_ec_run_before_tab.sv pav_ec_cbp_tab.sv)
 
 # Design sources of a unit, with the clock gate wrapper on its cell branch
 syn_sources = $(filter-out $(CELL_SOURCES),$(shell sh syn/flist.sh $(RTL)/pav_common.f) \
-              $(SYN_$(1)_SHARED) $(shell sh syn/flist.sh $(RTL)/pav_$(1).f)) \
+              $(SYN_$(1)_SHARED) \
+              $(shell sh syn/flist.sh $(RTL)/pav_$(or $(SYN_$(1)_LIST),$(1)).f)) \
               $(RTL)/lib/pav_clk_gate.sv
 
 # Units whose file list is in the tree, in pipeline order
 SYN_UNITS := $(foreach unit,ctrl axi wcache ime fme intra md tq mc dbk ec rc,$(if $(wildcard $(RTL)/pav_$(unit).f),$(unit)))
 
-.PHONY: synth $(addprefix synth-,$(SYN_UNITS))
+.PHONY: synth $(addprefix synth-,$(SYN_UNITS) $(SYN_EXTRA_UNITS))
 
 # Every unit runs, then the table is written and the target fails if a unit
 # has no netlist, misses the clock or has a warning that is not waived
@@ -199,7 +206,7 @@ synth:
 	if [ -n "$$failed" ] || [ $$table -ne 0 ]; then echo "FAIL synth:$$failed"; exit 1; fi; \
 	echo "PASS synth ($(words $(SYN_UNITS)) units)"
 
-$(addprefix synth-,$(SYN_UNITS)): synth-%:
+$(addprefix synth-,$(SYN_UNITS) $(SYN_EXTRA_UNITS)): synth-%:
 	@rm -rf $(SYN_BUILD)/$*
 	@mkdir -p $(SYN_BUILD)/$*
 	@command -v $(GATESYN) > /dev/null || { echo "FAIL synth-$*: synthesis tool missing"; exit 1; }
@@ -210,3 +217,20 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	  > $(SYN_BUILD)/$*/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/$*/synth.log; echo "FAIL synth-$*"; exit 1; }
 	@grep "FLOW-04[026]" $(SYN_BUILD)/$*/synth.log
 	@sh tools/synth_warnings.sh $(SYN_BUILD)/$*/synth.log $* $(SYN_WAIVERS)
+
+# The CABAC coder on its own, read with the entropy coder's sources, while the
+# entropy coder does not instantiate it yet
+.PHONY: synth-ec-cabac
+synth-ec-cabac:
+	@rm -rf $(SYN_BUILD)/ec_cabac
+	@mkdir -p $(SYN_BUILD)/ec_cabac
+	@command -v $(GATESYN) > /dev/null || { echo "FAIL synth-ec-cabac: synthesis tool missing"; exit 1; }
+	@for file in $(SYN_LIBS) $(SYN_TECH_LEF); do \
+	  [ -f $$file ] || { echo "FAIL synth-ec-cabac: no $$file"; exit 1; }; done
+	$(GATESYN) tools/synth.tcl pav_ec_cabac $(SYN_BUILD)/ec_cabac $(SYN_SDC) $(SYN_TECH_LEF) \
+	  "$(SYN_LIBS)" "" $(SYN_MEMORY_BITS) $(call syn_sources,ec) \
+	  > $(SYN_BUILD)/ec_cabac/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/ec_cabac/synth.log; \
+	  echo "FAIL synth-ec-cabac"; exit 1; }
+	@grep "FLOW-04[026]" $(SYN_BUILD)/ec_cabac/synth.log
+	@sh tools/synth_warnings.sh $(SYN_BUILD)/ec_cabac/synth.log ec_cabac $(SYN_WAIVERS)
+	@sh tools/synth_table.sh $(SYN_BUILD) ec_cabac
