@@ -24,4 +24,5 @@ rtl/ec/pav_ec_cabac_bin_hdr.sv
 rtl/ec/pav_ec_cabac_bin_res.sv
 rtl/ec/pav_ec_cabac_bin_emit.sv
 rtl/ec/pav_ec_cabac_bin.sv
+rtl/ec/pav_ec_cabac_end.sv
 rtl/ec/pav_ec.sv

@@ -52,7 +52,7 @@ struct Mb {
 
 struct Config {
   int width, height, frame_type, frame_num, idr_pic_id, qp, send_ps, deblock_idc;
-  int alpha, beta, cqp_offset, filler_total, style;
+  int alpha, beta, cqp_offset, filler_total, style, entropy;
 };
 
 struct State {
@@ -62,6 +62,8 @@ struct State {
   std::vector<Mb>      mbs;
   std::vector<uint8_t> expected;
   std::vector<int>     mb_bits;
+  int                  zero_words = 0;
+  int64_t              cabac_bins = 0;
   std::mt19937         rng;
 };
 
@@ -76,7 +78,12 @@ bool chance(int percent) { return rand_int(0, 99) < percent; }
 int32_t random_level(int style) {
   int magnitude;
   const int pick = rand_int(0, 99);
-  if (style == 1 && pick < 40) {
+  if (style == 4) {
+    // Long runs of one probable bin value, which cabac_zero_words must pad
+    magnitude = 15;
+  } else if (style == 5 && pick < 10) {
+    magnitude = rand_int(kLevelMax + 1, 32767);
+  } else if (style == 1 && pick < 40) {
     magnitude = rand_int(100, kLevelMax);
   } else if (pick < 55) {
     magnitude = 1;
@@ -99,7 +106,7 @@ void fill_block(int32_t *word, int first, int last, int density, int style) {
   for (int k = first; k <= last; k++) {
     int d = density;
     if (shape < 4) d = density * (last + 1 - k) / (last + 1);  // low frequencies first
-    if (shape == 9) d = 100;  // dense block
+    if (shape == 9 || style == 4) d = 100;  // dense block
     if (chance(d)) word[k] = random_level(style);
   }
 }
@@ -146,6 +153,7 @@ Mb random_mb(bool p_slice, int style) {
     else mb.type = kIPcm;
   }
   if (style == 2 && chance(50)) mb.type = kIPcm;
+  if (style == 4) mb.type = p_slice ? kP16x16 : kI16x16;
   if (mb.type == kSkip) return mb;
   if (mb.type == kIPcm) {
     fill_pcm(mb, style);
@@ -233,6 +241,94 @@ int cbp_code(bool intra, int cbp) {
   std::abort();
 }
 
+// Slice data under CABAC with the model's binarization and arithmetic coder.
+// The bit count of a macroblock is that of the encoder specification: coder
+// shifts, plus the flush end, alignment and samples of every I_PCM macroblock.
+void write_slice_cabac(pav_model::BitWriter &bw, int64_t &bins) {
+  using pav_model::CabacMacroblock;
+  using pav_model::CabacNeighbour;
+  using pav_model::MbType;
+  static const MbType kTypes[] = {MbType::P_SKIP,  MbType::P_16X16, MbType::P_16X8,
+                                  MbType::P_8X16,  MbType::P_8X8,   MbType::I_16X16,
+                                  MbType::I_4X4,   MbType::I_PCM};
+  const Config &c       = g.cfg;
+  const bool    p_slice = (c.frame_type == 2);
+
+  while (!bw.byte_aligned()) bw.u(1, 1);
+  pav_model::CabacEncoder coder(pav_model::standard_cabac_tables());
+  coder.init_contexts(c.qp, p_slice ? 1 : 0);
+  coder.start(bw);
+
+  std::vector<CabacNeighbour> states(g.mbs.size());
+  bool                        previous_delta = false;
+  int64_t                     pcm_bits       = 0;
+  g.mb_bits.assign(g.mbs.size(), 0);
+  for (size_t n = 0; n < g.mbs.size(); n++) {
+    const Mb  &mb   = g.mbs[n];
+    const int  mb_x = int(n) % g.width_mbs;
+    const int  mb_y = int(n) / g.width_mbs;
+    const bool i16  = (mb.type == kI16x16);
+
+    CabacMacroblock syntax = {};
+    syntax.type            = kTypes[mb.type];
+    syntax.p_slice         = p_slice;
+    syntax.end_of_slice    = (n + 1 == g.mbs.size());
+    if (mb.type != kSkip && mb.type != kIPcm) {
+      syntax.intra16_mode = mb.i16_mode;
+      syntax.chroma_mode  = mb.chroma_mode;
+      syntax.cbp_luma     = mb.cbp_luma;
+      syntax.cbp_chroma   = mb.cbp_chroma;
+      syntax.qp_delta     = mb.qp_delta;
+      for (int blk = 0; blk < 16; blk++) {
+        const int x      = (blk & 1) | ((blk >> 1) & 2);
+        const int y      = ((blk >> 1) & 1) | ((blk >> 2) & 2);
+        const int raster = 4 * y + x;
+        // A predicted mode past every real mode makes the remaining mode equal rem
+        syntax.intra4_predicted[raster] = 9;
+        syntax.intra4_modes[raster]     = mb.prev[blk] ? 9 : mb.rem[blk];
+        for (int k = 0; k < 16; k++) syntax.luma[raster][k] = mb.words[kLumaAc0 + blk][k];
+      }
+      for (int k = 0; k < 16; k++) syntax.luma_dc[k] = mb.words[kLumaDc][k];
+      for (int part = 0; part < 4; part++) {
+        syntax.mvd_x[part] = mb.mvd[part][0];
+        syntax.mvd_y[part] = mb.mvd[part][1];
+      }
+      for (int k = 0; k < 4; k++) {
+        syntax.chroma_dc[0][k] = mb.words[kCbDc][k];
+        syntax.chroma_dc[1][k] = mb.words[kCrDc][k];
+        for (int pos = 0; pos < 16; pos++) {
+          syntax.chroma_ac[0][k][pos] = mb.words[kCbAc0 + k][pos];
+          syntax.chroma_ac[1][k][pos] = mb.words[kCrAc0 + k][pos];
+        }
+      }
+    }
+
+    const CabacNeighbour none;
+    const CabacNeighbour &left = mb_x > 0 ? states[n - 1] : none;
+    const CabacNeighbour &top  = mb_y > 0 ? states[n - size_t(g.width_mbs)] : none;
+    const std::vector<pav_model::CabacBin> mb_bins =
+        pav_model::cabac_macroblock_bins(syntax, left, top, previous_delta);
+    for (size_t k = 0; k < mb_bins.size(); k++) {
+      coder.encode(mb_bins[k]);
+      const bool pcm_end = mb_bins[k].kind == pav_model::BinKind::TERMINATE &&
+                           mb_bins[k].value != 0 && k + 1 != mb_bins.size();
+      if (!pcm_end) continue;
+      const size_t start = bw.bit_count();
+      while (!bw.byte_aligned()) bw.u(1, 0);
+      for (int sample = 0; sample < 384; sample++)
+        bw.u(8, uint32_t(mb.words[sample / 16][sample % 16]));
+      pcm_bits += 3 + int64_t(bw.bit_count() - start);
+      coder.start(bw);
+    }
+    states[n]      = pav_model::cabac_neighbour(syntax);
+    previous_delta = (i16 || mb.cbp_luma != 0 || mb.cbp_chroma != 0) &&
+                     mb.type != kIPcm && mb.type != kSkip && mb.qp_delta != 0;
+    g.mb_bits[n]   = int(coder.shifts() + pcm_bits);
+  }
+  while (!bw.byte_aligned()) bw.u(1, 0);
+  bins = coder.bins();
+}
+
 void write_slice(pav_model::BitWriter &bw) {
   const Config &c       = g.cfg;
   const bool    p_slice = (c.frame_type == 2);
@@ -253,11 +349,16 @@ void write_slice(pav_model::BitWriter &bw) {
   } else {
     bw.u(1, 0);
   }
+  if (c.entropy != 0 && p_slice) bw.ue(0);  // cabac_init_idc
   bw.se(c.qp - 26);
   bw.ue(uint32_t(c.deblock_idc));
   if (c.deblock_idc != 1) {
     bw.se(c.alpha);
     bw.se(c.beta);
+  }
+  if (c.entropy != 0) {
+    write_slice_cabac(bw, g.cabac_bins);
+    return;
   }
 
   const size_t        data_start = bw.bit_count();
@@ -422,7 +523,7 @@ void build_expected() {
     pav_model::BitWriter pps;
     pps.ue(0);
     pps.ue(0);
-    pps.u(1, 0);
+    pps.u(1, uint32_t(c.entropy));
     pps.u(1, 0);
     pps.ue(0);
     pps.ue(0);
@@ -440,7 +541,16 @@ void build_expected() {
   }
   pav_model::BitWriter slice;
   write_slice(slice);
-  append(pav_model::nal_wrap(3, c.frame_type == 0 ? 5 : 1, slice.bytes()));
+  g.zero_words = 0;
+  if (c.entropy == 0) {
+    append(pav_model::nal_wrap(3, c.frame_type == 0 ? 5 : 1, slice.bytes()));
+    return;
+  }
+  std::vector<uint8_t> nal = pav_model::nal_wrap(3, c.frame_type == 0 ? 5 : 1, slice.bytes());
+  g.zero_words = pav_model::cabac_zero_words(g.cabac_bins, g.width_mbs * g.height_mbs,
+                                             int64_t(nal.size()) - 4);
+  for (int k = 0; k < g.zero_words; k++) nal.insert(nal.end(), {0x00, 0x00, 0x03});
+  append(nal);
 }
 
 }  // namespace
@@ -452,10 +562,10 @@ extern "C" {
 
 int ec_gen_frame(int seed, int width, int height, int frame_type, int frame_num, int idr_pic_id,
                  int qp, int send_ps, int deblock_idc, int alpha, int beta, int cqp_offset,
-                 int style) {
+                 int style, int entropy) {
   g.rng.seed(uint32_t(seed));
-  g.cfg        = Config{width,       height, frame_type, frame_num, idr_pic_id, qp,   send_ps,
-                        deblock_idc, alpha,  beta,       cqp_offset, 0,          style};
+  g.cfg        = Config{width,       height, frame_type, frame_num,  idr_pic_id, qp,   send_ps,
+                        deblock_idc, alpha,  beta,       cqp_offset, 0,          style, entropy};
   g.width_mbs  = (width + 15) / 16;
   g.height_mbs = (height + 15) / 16;
   g.mbs.clear();
@@ -477,6 +587,7 @@ void ec_add_filler(int total) {
 }
 
 int ec_expected_size() { return int(g.expected.size()); }
+int ec_zero_words() { return g.zero_words; }
 int ec_expected_byte(int index) { return g.expected.at(size_t(index)); }
 int ec_expected_mb_bits(int mb) { return g.mb_bits.at(size_t(mb)); }
 

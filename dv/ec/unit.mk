@@ -4,7 +4,8 @@
 # -----------------------------------------------------------------------------
 EC_BUILD  := $(BUILD)/ec
 EC_RUN    := +verilator+rand+reset+2 +verilator+seed+1
-EC_CPP    := -CFLAGS -I$(CURDIR)/dv/model dv/ec/pav_ec_ref.cpp dv/model/pav_cavlc.cpp
+EC_CPP    := -CFLAGS -I$(CURDIR)/dv/model dv/ec/pav_ec_ref.cpp dv/model/pav_cavlc.cpp \
+             dv/model/pav_cabac.cpp dv/model/pav_cabac_tables.cpp
 EC_RTL    := -f $(RTL)/pav_sram_models.f -f $(RTL)/pav_common.f -f $(RTL)/pav_ec.f \
              $(RTL)/ec/pav_ec_chk.sv
 EC_ENGINE := -DPAV_EC_ENGINE -CFLAGS -I$(CURDIR)/dv/common -f $(RTL)/pav_axi.f \

@@ -5,8 +5,11 @@
 
 // Every element of a frame, from the parameter sets to the filler data, goes
 // through one walk job queue, so the bitstream order is the order of the jobs.
-// The job source is the header program, then the macroblock sequencer, then
-// the header program again for filler data, and last the frame end marker.
+// The job source is the header program, then the slice data, then the header
+// program again for filler data, and last the frame end marker. The slice data
+// come from the macroblock sequencer under CAVLC, and from the arithmetic
+// coder followed by the slice end under CABAC. Each of the two paths has a
+// clock gate of its own, which stays closed in frames of the other mode.
 module pav_ec
   import pav_pkg::*;
   import pav_ec_pkg::*;
@@ -31,6 +34,10 @@ module pav_ec
 
   logic clk_gated;
   logic clk_enable;
+  logic clk_cavlc;
+  logic cavlc_enable;
+  logic clk_cabac;
+  logic cabac_enable;
 
   // ---------------------------------------------------------------------------
   // Frame control
@@ -60,8 +67,13 @@ module pav_ec
   logic         [BYTE_COUNT_W-1:0] filler_payload;
   logic                            end_ready;
   logic                            au_seen;
+  logic                            cabac;
+  logic                            next_cabac;
+  logic                            coder_init;
 
-  assign clear = frame.abort;
+  assign clear      = frame.abort;
+  assign cabac      = (cfg.coding.entropy_mode == ENTROPY_CABAC);
+  assign next_cabac = (frame.cfg.coding.entropy_mode == ENTROPY_CABAC);
 
   always_ff @(posedge clk_gated) begin
     if (!rst_n) begin
@@ -155,6 +167,15 @@ module pav_ec
     end
   end
 
+  // The contexts are initialized while the headers go out
+  always_ff @(posedge clk_gated) begin
+    if (!rst_n) begin
+      coder_init <= 1'b0;
+    end else begin
+      coder_init <= frame.frame_start && next_cabac && !frame.abort;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stage handshake
   // ---------------------------------------------------------------------------
@@ -208,6 +229,16 @@ module pav_ec
   logic                                 read_sel;
   logic       [SYNTAX_WORD_INDEX_W-1:0] read_word;
   levels_t                              read_data;
+  logic                                 seq_release_slot;
+  logic                                 seq_read_sel;
+  logic       [SYNTAX_WORD_INDEX_W-1:0] seq_read_word;
+  logic                                 seq_mb_start;
+  logic                                 seq_slice_done;
+  logic                                 bin_release_slot;
+  logic                                 bin_read_sel;
+  logic       [SYNTAX_WORD_INDEX_W-1:0] bin_read_word;
+  logic                                 bin_mb_start;
+  logic                                 bin_slice_done;
   logic                                 mbseq_busy;
   logic                                 mb_job_valid;
   logic                                 mb_job_ready;
@@ -236,23 +267,28 @@ module pav_ec
       .read_data   (read_data)
   );
 
+  assign release_slot = cabac ? bin_release_slot : seq_release_slot;
+  assign read_sel     = cabac ? bin_read_sel : seq_read_sel;
+  assign read_word    = cabac ? bin_read_word : seq_read_word;
+  assign mb_start     = cabac ? bin_mb_start : seq_mb_start;
+
   pav_ec_mbseq #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_mbseq (
-      .clk         (clk_gated),
+      .clk         (clk_cavlc),
       .rst_n       (rst_n),
       .clear       (clear),
       .frame_start (frame.frame_start),
       .p_slice     (cfg.frame_type == FRAME_P),
-      .run         ((state == FRAME_MACROBLOCKS) && start_token),
-      .mb_start    (mb_start),
-      .slice_done  (slice_done),
+      .run         ((state == FRAME_MACROBLOCKS) && start_token && !cabac),
+      .mb_start    (seq_mb_start),
+      .slice_done  (seq_slice_done),
       .head_valid  (head_valid),
       .head_hdr    (head_hdr),
       .head_coded  (head_coded),
-      .release_slot(release_slot),
-      .read_sel    (read_sel),
-      .read_word   (read_word),
+      .release_slot(seq_release_slot),
+      .read_sel    (seq_read_sel),
+      .read_word   (seq_read_word),
       .read_data   (read_data),
       .job_valid   (mb_job_valid),
       .job_ready   (mb_job_ready),
@@ -260,6 +296,100 @@ module pav_ec
       .job_levels  (mb_job_levels),
       .busy        (mbseq_busy)
   );
+
+  // ---------------------------------------------------------------------------
+  // Binarizer and arithmetic coder
+  // ---------------------------------------------------------------------------
+
+  logic                           bin_valid;
+  logic                           bin_ready;
+  bin_t                           bin;
+  logic                           binarizer_busy;
+  logic                           coder_init_done;
+  logic                           coder_valid;
+  logic                           coder_ready;
+  element_t                       coder_element;
+  logic                           coder_busy;
+  logic     [CTX_INIT_TYPE_W-1:0] init_type;
+
+  // cabac_init_idc 0 in P slices
+  assign init_type = (cfg.frame_type == FRAME_P) ? CTX_INIT_TYPE_W'(1) : CTX_INIT_TYPE_W'(0);
+
+  pav_ec_cabac_bin #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_binarizer (
+      .clk         (clk_cabac),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .frame_start (frame.frame_start),
+      .p_slice     (cfg.frame_type == FRAME_P),
+      .run         ((state == FRAME_MACROBLOCKS) && start_token && cabac),
+      .mb_start    (bin_mb_start),
+      .slice_done  (bin_slice_done),
+      .head_valid  (head_valid),
+      .head_hdr    (head_hdr),
+      .head_coded  (head_coded),
+      .release_slot(bin_release_slot),
+      .read_sel    (bin_read_sel),
+      .read_word   (bin_read_word),
+      .read_data   (read_data),
+      .bin_valid   (bin_valid),
+      .bin_ready   (bin_ready),
+      .bin         (bin),
+      .busy        (binarizer_busy)
+  );
+
+  pav_ec_cabac u_coder (
+      .clk        (clk_cabac),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .init_start (coder_init),
+      .slice_qp   (cfg.frame_qp),
+      .init_type  (init_type),
+      .init_done  (coder_init_done),
+      .bin_valid  (bin_valid),
+      .bin_ready  (bin_ready),
+      .bin        (bin),
+      .out_valid  (coder_valid),
+      .out_ready  (coder_ready),
+      .out_element(coder_element),
+      .busy       (coder_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slice end state
+  // ---------------------------------------------------------------------------
+
+  logic                        tail_valid;
+  logic                        tail_ready;
+  element_t                    tail_element;
+  logic                        tail_active;
+  logic                        tail_done;
+  logic                        slice_coded;
+  logic                        path_idle;
+  logic     [BYTE_COUNT_W-1:0] nal_bytes;
+  logic     [    MB_INDEX_W:0] mb_count;
+
+  // The last macroblock's bins may still be in the binarizer and the coder at
+  // the binarizer's slice end
+  always_ff @(posedge clk_gated) begin
+    if (!rst_n || frame.abort || frame.frame_start) begin
+      slice_coded <= 1'b0;
+    end else if (bin_slice_done) begin
+      slice_coded <= 1'b1;
+    end else if (tail_active) begin
+      slice_coded <= 1'b0;
+    end
+  end
+
+  // PicSizeInMbs, data only
+  always_ff @(posedge clk_gated) begin
+    if (coder_init) begin
+      mb_count <= (MB_INDEX_W + 1)'(cfg.width_mbs) * (MB_INDEX_W + 1)'(cfg.height_mbs);
+    end
+  end
+
+  assign slice_done = cabac ? tail_done : seq_slice_done;
 
   // ---------------------------------------------------------------------------
   // Header program
@@ -295,16 +425,24 @@ module pav_ec
     job         = '0;
     job.element = hdr_element;
     job_valid   = hdr_valid;
-    if (state == FRAME_MACROBLOCKS) begin
+    if ((state == FRAME_MACROBLOCKS) && !cabac) begin
       job       = mb_job;
       job_valid = mb_job_valid;
+    end else if ((state == FRAME_MACROBLOCKS) && tail_active) begin
+      job.element = tail_element;
+      job_valid   = tail_valid;
+    end else if (state == FRAME_MACROBLOCKS) begin
+      job.element = coder_element;
+      job_valid   = coder_valid;
     end else if (state == FRAME_END) begin
       job.element = make_element(ELEM_END, '0, '0);
       job_valid   = 1'b1;
     end
   end
 
-  assign mb_job_ready = job_ready && (state == FRAME_MACROBLOCKS);
+  assign mb_job_ready = job_ready && (state == FRAME_MACROBLOCKS) && !cabac;
+  assign coder_ready  = job_ready && (state == FRAME_MACROBLOCKS) && cabac && !tail_active;
+  assign tail_ready   = job_ready && (state == FRAME_MACROBLOCKS) && cabac && tail_active;
   assign hdr_ready    = job_ready && (state inside {FRAME_HEADERS, FRAME_FILLER});
   assign end_ready    = job_ready && (state == FRAME_END);
 
@@ -438,7 +576,32 @@ module pav_ec
       .out_valid(group_valid),
       .out_ready(group_ready),
       .out_group(group),
+      .nal_bytes(nal_bytes),
       .busy     (epb_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slice end under CABAC
+  // ---------------------------------------------------------------------------
+
+  assign path_idle = !walk_busy && !emit_busy && !pack_busy && !epb_busy;
+
+  pav_ec_cabac_end u_cabac_end (
+      .clk        (clk_gated),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .frame_start(frame.frame_start),
+      .mb_count   (mb_count),
+      .bin_taken  (bin_valid && bin_ready),
+      .bin_kind   (bin.kind),
+      .start      (slice_coded && !tail_active && !binarizer_busy && !coder_busy && !coder_valid),
+      .path_idle  (path_idle),
+      .nal_bytes  (nal_bytes),
+      .out_valid  (tail_valid),
+      .out_ready  (tail_ready),
+      .out_element(tail_element),
+      .active     (tail_active),
+      .done       (tail_done)
   );
 
   // ---------------------------------------------------------------------------
@@ -491,13 +654,20 @@ module pav_ec
   // Between macroblocks the unit waits for S3 with its clock stopped. A header
   // commit, a coefficient write or a write response opens the gate again.
   logic work;
+  logic cavlc_work;
+  logic cabac_work;
+
+  assign cavlc_work = mbseq_busy || ((state == FRAME_MACROBLOCKS) && start_token && !cabac);
+  assign cabac_work = binarizer_busy || coder_busy || coder_valid || coder_init ||
+                      ((state == FRAME_MACROBLOCKS) && start_token && cabac);
 
   // Registered pulses towards other units keep the gate open for the edge
   // that clears them.
   assign work = ((state != FRAME_IDLE) && (state != FRAME_MACROBLOCKS)) ||
-                ((state == FRAME_MACROBLOCKS) && start_token) || mbseq_busy || walk_busy ||
-                emit_busy || pack_busy || epb_busy || bsw_busy || start_headers || start_filler ||
-                rc.mb_bits_valid || rc.frame_bits_valid || frame_done;
+                ((state == FRAME_MACROBLOCKS) && start_token) || cavlc_work || cabac_work ||
+                slice_coded || tail_active || tail_done || walk_busy || emit_busy || pack_busy ||
+                epb_busy || bsw_busy || start_headers || start_filler || rc.mb_bits_valid ||
+                rc.frame_bits_valid || frame_done;
 
   assign clk_enable = work || frame.frame_start || frame.abort || stage.start ||
                       syntax.coef_valid || syntax.hdr_valid || ring.reset_pointer || wr.b_valid ||
@@ -509,6 +679,27 @@ module pav_ec
       .enable     (clk_enable),
       .test_enable(1'b0),
       .clk_gated  (clk_gated)
+  );
+
+  // Path gates, opened by the frame start of their own mode only
+  assign cavlc_enable = cavlc_work || (frame.frame_start && !next_cabac) ||
+                        (frame.abort && mbseq_busy);
+  assign cabac_enable = cabac_work || (frame.frame_start && next_cabac) || (frame.abort && cabac);
+
+  pav_clk_gate u_cavlc_gate (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable     (cavlc_enable),
+      .test_enable(1'b0),
+      .clk_gated  (clk_cavlc)
+  );
+
+  pav_clk_gate u_cabac_gate (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable     (cabac_enable),
+      .test_enable(1'b0),
+      .clk_gated  (clk_cabac)
   );
 
 endmodule

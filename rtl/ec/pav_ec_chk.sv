@@ -9,65 +9,76 @@ module pav_ec_chk
 #(
     parameter int DATA_W = 128
 ) (
-    input logic                          clk_gated,
-    input logic                          rst_n,
-    input logic                          clear,
+    input logic                               clk_gated,
+    input logic                               rst_n,
+    input logic                               clear,
     // Internal streams
-    input logic                          job_valid,
-    input logic                          job_ready,
-    input walk_job_t                     job,
-    input logic                          element_valid,
+    input logic                               job_valid,
+    input logic                               job_ready,
+    input walk_job_t                          job,
+    input logic                               element_valid,
     // verilator lint_off UNUSEDSIGNAL
     // Only the bit offset within a byte is checked
-    input logic         [           5:0] pack_fill,
+    input logic         [                5:0] pack_fill,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                          element_ready,
-    input element_t                      element,
-    input logic                          word_valid,
-    input logic                          word_ready,
-    input word_t                         word,
-    input logic                          group_valid,
-    input logic                          group_ready,
-    input group_t                        group,
-    input logic                          record_push,
-    input logic                          record_full,
-    input logic                          record_pop,
-    input logic                          record_empty,
-    input logic                          level_push,
-    input logic                          level_full,
-    input logic                          level_pop,
-    input logic                          level_empty,
+    input logic                               element_ready,
+    input element_t                           element,
+    input logic                               word_valid,
+    input logic                               word_ready,
+    input word_t                              word,
+    input logic                               group_valid,
+    input logic                               group_ready,
+    input group_t                             group,
+    input logic                               record_push,
+    input logic                               record_full,
+    input logic                               record_pop,
+    input logic                               record_empty,
+    input logic                               level_push,
+    input logic                               level_full,
+    input logic                               level_pop,
+    input logic                               level_empty,
     // The adjusted flag needs no check
     // verilator lint_off UNUSEDSIGNAL
-    input level_entry_t                  level_push_data,
+    input level_entry_t                       level_push_data,
     // verilator lint_on UNUSEDSIGNAL
     // Frame and syntax buffer
-    input logic                          frame_start,
-    input logic                          frame_idle,
-    input logic                          writer_aborting,
-    input logic                          cabac,
-    input logic                          hdr_commit,
-    input logic                          delta_expected,
-    input logic                          delta_flag,
-    input logic                          stage_start,
-    input logic                          stage_busy,
-    input logic                          mb_start,
-    input logic         [MB_INDEX_W-1:0] head_index,
-    input logic         [MB_INDEX_W-1:0] stage_index,
-    input logic         [           1:0] free_slots,
+    input logic                               frame_start,
+    input logic                               frame_idle,
+    input logic                               writer_aborting,
+    input logic                               cabac,
+    input logic                               cavlc_enable,
+    input logic                               cabac_enable,
+    input logic                               coder_init,
+    input logic         [CTX_INIT_TYPE_W-1:0] init_type,
+    input logic                               coder_init_done,
+    input logic                               bin_valid,
+    input logic                               bin_ready,
+    input bin_t                               bin,
+    input logic                               coder_valid,
+    input logic                               coder_ready,
+    input element_t                           coder_element,
+    input logic                               hdr_commit,
+    input logic                               delta_expected,
+    input logic                               delta_flag,
+    input logic                               stage_start,
+    input logic                               stage_busy,
+    input logic                               mb_start,
+    input logic         [     MB_INDEX_W-1:0] head_index,
+    input logic         [     MB_INDEX_W-1:0] stage_index,
+    input logic         [                1:0] free_slots,
     // Ring and AXI write client
-    input logic         [    ADDR_W-1:0] ring_base,
-    input logic         [    ADDR_W-1:0] ring_size,
-    input logic         [    ADDR_W-1:0] write_offset,
-    input logic                          aw_valid,
-    input logic                          aw_ready,
-    input logic         [    ADDR_W-1:0] aw_addr,
-    input logic         [ AXI_LEN_W-1:0] aw_len,
-    input logic                          w_valid,
-    input logic                          w_ready,
-    input logic         [    DATA_W-1:0] w_data,
-    input logic         [  DATA_W/8-1:0] w_strb,
-    input logic                          w_last
+    input logic         [         ADDR_W-1:0] ring_base,
+    input logic         [         ADDR_W-1:0] ring_size,
+    input logic         [         ADDR_W-1:0] write_offset,
+    input logic                               aw_valid,
+    input logic                               aw_ready,
+    input logic         [         ADDR_W-1:0] aw_addr,
+    input logic         [      AXI_LEN_W-1:0] aw_len,
+    input logic                               w_valid,
+    input logic                               w_ready,
+    input logic         [         DATA_W-1:0] w_data,
+    input logic         [       DATA_W/8-1:0] w_strb,
+    input logic                               w_last
 );
 
   localparam int BEAT_BYTES = DATA_W / 8;
@@ -143,9 +154,24 @@ module pav_ec_chk
   // Frame and syntax buffer
   // ---------------------------------------------------------------------------
 
-  // CABAC slice data is not built yet
-  a_cavlc_only :
-  assert property (frame_start |-> !cabac);
+  a_bin_hold :
+  assert property (bin_valid && !bin_ready |=> bin_valid && $stable(bin));
+
+  a_init_type :
+  assert property (coder_init |-> int'(init_type) < CTX_INIT_TYPES);
+
+  a_bins_after_init :
+  assert property (bin_valid && bin_ready |-> coder_init_done);
+
+  a_coder_hold :
+  assert property (coder_valid && !coder_ready |=> coder_valid && $stable(coder_element));
+
+  // The path of the other entropy mode keeps its clock stopped for the frame
+  a_cavlc_gate_closed :
+  assert property (cabac && !frame_start && !frame_idle |-> !cavlc_enable);
+
+  a_cabac_gate_closed :
+  assert property (!cabac && !frame_start && !frame_idle |-> !cabac_enable);
 
   // A frame starts only after the writer has settled an abort
   a_start_after_abort :
@@ -233,7 +259,18 @@ bind pav_ec pav_ec_chk #(
     .frame_start    (frame.frame_start),
     .frame_idle     ((state == FRAME_IDLE) || ((state == FRAME_DRAIN) && frame_done)),
     .writer_aborting(u_bsw.aborting),
-    .cabac          (frame.cfg.coding.entropy_mode == pav_pkg::ENTROPY_CABAC),
+    .cabac          (cabac),
+    .cavlc_enable   (cavlc_enable),
+    .cabac_enable   (cabac_enable),
+    .coder_init     (coder_init),
+    .init_type      (init_type),
+    .coder_init_done(coder_init_done),
+    .bin_valid      (bin_valid),
+    .bin_ready      (bin_ready),
+    .bin            (bin),
+    .coder_valid    (coder_valid),
+    .coder_ready    (coder_ready),
+    .coder_element  (coder_element),
     .hdr_commit     (syntax.hdr_valid),
     .delta_expected (u_mbseq.steps_present[u_mbseq.STEP_QP_DELTA]),
     .delta_flag     (head_hdr.qp_delta_present),

@@ -6,20 +6,23 @@
 // A 0x03 byte goes in front of any byte 0x00..0x03 that follows two zero
 // bytes of the same NAL unit. Four input bytes can need two insertions.
 module pav_ec_epb
+  import pav_pkg::*;
   import pav_ec_pkg::*;
 (
-    input  logic   clk,
-    input  logic   rst_n,
-    input  logic   clear,
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      clear,
     // Words
-    input  logic   in_valid,
-    output logic   in_ready,
-    input  word_t  in_word,
+    input  logic                      in_valid,
+    output logic                      in_ready,
+    input  word_t                     in_word,
     // Byte groups
-    output logic   out_valid,
-    input  logic   out_ready,
-    output group_t out_group,
-    output logic   busy
+    output logic                      out_valid,
+    input  logic                      out_ready,
+    output group_t                    out_group,
+    // Bytes of the NAL unit after its start code, insertions included
+    output logic   [BYTE_COUNT_W-1:0] nal_bytes,
+    output logic                      busy
 );
 
   localparam int ZERO_COUNT_W = 2;
@@ -101,6 +104,24 @@ module pav_ec_epb
   always_ff @(posedge clk) begin
     if (advance && in_valid) begin
       out_group <= group;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // NAL unit size
+  // ---------------------------------------------------------------------------
+
+  // A raw word with bytes is a start code or a cabac_zero_word, and the slice
+  // size is read before the zero words
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      nal_bytes <= '0;
+    end else if (advance && in_valid) begin
+      if (in_word.raw && (in_word.bytes != '0)) begin
+        nal_bytes <= '0;
+      end else if (!in_word.raw) begin
+        nal_bytes <= nal_bytes + BYTE_COUNT_W'(group.bytes);
+      end
     end
   end
 
