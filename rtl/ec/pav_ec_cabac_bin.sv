@@ -7,6 +7,11 @@
 // and computes every context from the neighbour state as it goes. The emitter
 // behind a two-entry queue turns descriptors into bins, one per cycle, so the
 // slot is released and the next macroblock starts while bins still drain.
+//
+// A slice starts with an engine start and ends with its last end_of_slice_flag,
+// the macroblock end mark and the alignment of the trailing bits. The
+// cabac_zero_words and the access unit mark after them are left to the user
+// of the coder, which knows the slice size.
 module pav_ec_cabac_bin
   import pav_pkg::*;
   import pav_ec_pkg::*;
