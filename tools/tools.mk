@@ -82,6 +82,11 @@ SIM4_ec_TOP        := pav_ec_tb
 SIM4_ec_DUT        := pav_ec
 SIM4_ec_ARGS       =  -I dv/model $(EC_RTL) dv/ec/pav_ec_tb.sv $(filter-out -CFLAGS -I%,$(EC_CPP))
 
+SIM4_ec-cabac-bin_TOP  := pav_ec_cabac_bin_tb
+SIM4_ec-cabac-bin_DUT  := pav_ec_cabac_bin
+SIM4_ec-cabac-bin_ARGS =  -I dv/model $(EC_CABAC_BIN_RTL) dv/ec/pav_ec_cabac_bin_tb.sv \
+                          $(filter-out -CFLAGS -I%,$(EC_CABAC_BIN_CPP))
+
 SIM4_fme_TOP       := pav_fme_tb
 SIM4_fme_DUT       := pav_fme
 SIM4_fme_ARGS      =  -GSEARCH_RANGE_X=64 -I dv/model $(FME_FILES)
@@ -102,7 +107,7 @@ SIM4_wcache_ARGS   =  -GSEARCH_RANGE_X=64 -GDATA_W=128 +seed=$(SIM4_SEED) $(WCAC
 SIM4_UNITS := axi-mem apb-driver lib ctrl axi $(if $(wildcard dv/wcache/unit.mk),wcache) ime \
               $(if $(wildcard dv/fme/unit.mk),fme) $(if $(wildcard dv/intra/unit.mk),intra) md \
               $(if $(wildcard dv/tq/unit.mk),tq) mc $(if $(wildcard dv/dbk/unit.mk),dbk) \
-              $(if $(wildcard dv/ec/unit.mk),ec-block ec)
+              $(if $(wildcard dv/ec/unit.mk),ec-block ec ec-cabac-bin)
 
 .PHONY: test-4state $(addprefix test-4state-,$(SIM4_UNITS) top)
 
