@@ -146,7 +146,7 @@ The following table gives the state of each part.
 | CABAC binarizer | built, not yet instantiated in the entropy coder | `make test-ec-cabac-bin` |
 | Rate control | fixed QP only | through the top-level tests |
 | Whole encoder, I and P pictures, CAVLC | built | `make test-top-encode`, `make test-top-streams` |
-| CABAC binarization and slice data, intra 4x4, CBR and VBR, column refresh | specified, not built | none |
+| CABAC slice data in the entropy coder, intra 4x4, CBR and VBR, column refresh | specified, not built | none |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac` |
 
 ## Measured results
@@ -196,11 +196,12 @@ Each line gives an open point and its reason.
    searched rather than early-skipped, the transform fetches its six source
    strips one after another, and the integer search keeps its gate open
    while it waits in the skip check.
-3. CABAC binarization and slice data, intra 4x4, CBR and VBR rate control,
-   macroblock QP variation, filler, the frame bit limit and column refresh
-   are specified in `doc/encoder.rst` and modelled in `dv/model`, but not
-   built in the RTL. The CABAC arithmetic coder is built and tested on its
-   own, and the entropy coder does not instantiate it yet.
+3. The CABAC slice data path of the entropy coder, intra 4x4, CBR and VBR
+   rate control, macroblock QP variation, filler, the frame bit limit and
+   column refresh are specified in `doc/encoder.rst` and modelled in
+   `dv/model`, but not built in the RTL. The CABAC binarizer and arithmetic
+   coder are built and tested on their own, and the entropy coder does not
+   instantiate them yet.
    Mode decision has no inputs for forced modes yet.
 4. The model's CABAC streams decode with ffmpeg to the model's
    reconstruction (`make test-model-ffmpeg-cabac`), but only for I slices
