@@ -8,7 +8,8 @@ Purchase-AVC Design Review Findings
 The architecture was reviewed before design work by working concrete cases
 through it: requests that meet on the same state, full queues, errors and
 resets in mid-operation, and its cycle and traffic budgets. A second pass over
-the plan and the requirements added the findings R9 to R14. Each finding is
+the plan and the requirements added the findings R9 to R14, and the integration
+of the CABAC path added R15 and R16. Each finding is
 kept below with its failing case, severity, the fix and the test or run that
 covers it. A finding whose test needs a part that is not built yet says so.
 
@@ -174,3 +175,25 @@ The findings are listed in the following table.
      - test-ctrl pushes five jobs, reads no status until all are done and
        expects five records in order. test-top runs the same case at the
        ports (status_queue_full).
+   * - R15
+     - cabac_zero_words sent as coded bits pass emulation prevention, which
+       inserts 0x03 only ahead of a following byte of the same NAL unit. The
+       last word then ended the NAL unit in 0x00, which clause 7.4.1 does not
+       allow.
+     - medium
+     - The zero words go out as raw groups ``00 00 03`` after the packer has
+       flushed the slice bytes, and the NAL size N of encoder specification
+       section 3.5 is counted behind emulation prevention before them.
+     - test-ec codes CABAC pictures of dense, highly probable levels that
+       need 3,110 zero words in all and matches the model byte for byte.
+   * - R16
+     - Under CABAC the coder holds outstanding bits and never writes the
+       first bit of an engine start, so a bit count taken at the macroblock
+       mark is not bits(k) of encoder specification section 9.2, which
+       counts renormalization shifts.
+     - medium
+     - Not fixed. The coder must report the bits it has counted but not
+       written at each macroblock mark. Only rate control modes other than
+       fixed QP read the count.
+     - test-ec compares every count with the model's and reports the
+       differing CABAC counts as a known issue (README).

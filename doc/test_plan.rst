@@ -54,7 +54,11 @@ test-tq        every QP, intra and inter, chroma offsets, level clip, CAVLC
                vector, I_PCM re-coding under both entropy modes and at QP 0
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
-               emulation prevention
+               emulation prevention; CABAC frames through the binarizer and
+               coder against the model's coder (I and P, QP 0 to 51, I_PCM,
+               levels past the CAVLC clip, cabac_zero_words, filler, an
+               abort, a return to CAVLC), the clock gate of the unused path
+               closed in every frame
 test-ec-cabac  CABAC coder bit for bit against the model's coder: decisions on
                random and repeated contexts, bypass runs steered into
                outstanding runs of several hundred bits, terminate bins, I_PCM

@@ -139,14 +139,14 @@ The following table gives the state of each part.
 | Intra search | 16x16 and chroma modes | `make test-intra` |
 | Mode decision | built, without I_NxN and without forced-mode inputs | `make test-md` |
 | Motion compensation | built | `make test-mc` |
-| Transform, quantization, reconstruction | built with the CAVLC length and the I_PCM re-coding, without intra 4x4 | `make test-tq` |
+| Transform, quantization, reconstruction | built with the CAVLC length, the CABAC bound and the I_PCM re-coding, without intra 4x4 | `make test-tq` |
 | Deblocking and reconstruction writer | built | `make test-dbk` |
-| Entropy coder (CAVLC), headers, ring writer | built | `make test-ec` |
-| CABAC arithmetic coder and context store | built, not yet instantiated by the entropy coder | `make test-ec-cabac` |
-| CABAC binarizer | built, not yet instantiated in the entropy coder | `make test-ec-cabac-bin` |
+| Entropy coder (CAVLC and CABAC), headers, ring writer | built, CABAC bit counts for rate control open (known issue 17) | `make test-ec` |
+| CABAC arithmetic coder and context store | built, in the entropy coder | `make test-ec-cabac` |
+| CABAC binarizer | built, in the entropy coder | `make test-ec-cabac-bin` |
 | Rate control | fixed QP only | through the top-level tests |
 | Whole encoder, I and P pictures, CAVLC | built | `make test-top-encode`, `make test-top-streams` |
-| CABAC slice data in the entropy coder, intra 4x4, CBR and VBR, column refresh | specified, not built | none |
+| Intra 4x4, CBR and VBR, column refresh | specified, not built | none |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac` |
 
 ## Measured results
@@ -166,7 +166,7 @@ per unit in `tools/README.rst`.
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 302 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
 | Intra search, S2 | 340 cycles | 157 cycles, 216 with port stalls | `make test-intra` |
-| Transform and reconstruction, S3 | 340 cycles | 214 (intra 16x16 and I_PCM re-coding), 170 (inter), at QP 0 to 3 | `make test-tq` |
+| Transform and reconstruction, S3 | 340 cycles | 215 (intra 16x16 and I_PCM re-coding), 171 (inter), at QP 0 to 3 | `make test-tq` |
 | Motion compensation, S3 | inside 340 cycles | 87 cycles from decision to done | `make test-mc` |
 | Deblocking, S4 | 300 cycles | 255 cycles | `make test-dbk` |
 | CABAC coder rate without output stalls | one bin per cycle | 20,000 bins in 20,000 cycles | `make test-ec-cabac` |
@@ -196,13 +196,10 @@ Each line gives an open point and its reason.
    searched rather than early-skipped, the transform fetches its six source
    strips one after another, and the integer search keeps its gate open
    while it waits in the skip check.
-3. The CABAC slice data path of the entropy coder, intra 4x4, CBR and VBR
-   rate control, macroblock QP variation, filler, the frame bit limit and
-   column refresh are specified in `doc/encoder.rst` and modelled in
-   `dv/model`, but not built in the RTL. The CABAC binarizer and arithmetic
-   coder are built and tested on their own, and the entropy coder does not
-   instantiate them yet.
-   Mode decision has no inputs for forced modes yet.
+3. Intra 4x4, CBR and VBR rate control, macroblock QP variation, filler,
+   the frame bit limit and column refresh are specified in `doc/encoder.rst`
+   and modelled in `dv/model`, but not built in the RTL. Mode decision has
+   no inputs for forced modes yet.
 4. The model's CABAC streams decode with ffmpeg to the model's
    reconstruction (`make test-model-ffmpeg-cabac`), but only for I slices
    and cabac_init_idc 0, which the specification fixes. The m and n values
@@ -267,11 +264,14 @@ Each line gives an open point and its reason.
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
-17. The CABAC coder forwards an ELEM_MB_END mark once every bit written
-    before it (clause 9.3.4.2 PutBit order) has left, so a bit count taken at
-    the mark counts written bits. `bits(k)` of `doc/encoder.rst` section 9.2
-    counts renormalization shifts instead. The two differ by the outstanding
-    bits, by the first bit of each engine start, which is never written, and
-    by the three bits that end a flush. The entropy coder must derive
-    `bits(k)` another way before rate control other than fixed QP runs under
-    CABAC.
+17. Under CABAC the bit count that the entropy coder reports to rate control
+    is not `bits(k)` of `doc/encoder.rst` section 9.2. The coder forwards an
+    ELEM_MB_END mark once every bit written before it has left, so the count
+    taken at the mark is of written bits, while `bits(k)` counts
+    renormalization shifts. The two differ by the outstanding bits, by the
+    first bit of each engine start, which is never written, and by the three
+    bits that end a flush. `make test-ec` compares every count with the
+    model's and reports the differing CABAC counts as KNOWN (180 counts in
+    each of its two runs). Rate control at fixed QP does not read the
+    count. The coder must report the bits it has counted but not written at
+    each mark before another rate control mode runs under CABAC.
