@@ -255,7 +255,11 @@ Each line gives an open point and its reason.
     survives `make test-ec-cabac`: it makes the CABAC coder's leading-zero
     loop read one bit past the end of the range, which Verilator reads as
     0, so only a four-state run could show it. It is listed in
-    `dv/mutants/known.tsv` as well.
+    `dv/mutants/known.tsv` as well. M61 survives `make test-ec`: it sets
+    the value of the zero-length raw element that flushes the packer at the
+    CABAC slice end, and a raw element leaves only as many bytes as its
+    length, so it looks equivalent by reading. No proof has been run, and it
+    is listed in `dv/mutants/known.tsv`.
 14. The test plan cases of section 3.6 are not written: the colour change
     at equal luma and the one-sample stripes under a half-sample skip
     vector, CABAC I_PCM at QP 0, and the two CBR cases. The top-level harness
