@@ -232,12 +232,10 @@ module pav_tq_length
   // Header elements and the sum, once every block has landed
   // ---------------------------------------------------------------------------
   logic pending;
-  logic primed;
   logic sum_go;
   logic sum_valid;
 
-  // The CABAC header stage samples the fields a cycle after the request
-  assign sum_go = pending && primed && !blocks_busy && !token_valid && !cabac_blocks_busy;
+  assign sum_go = pending && !blocks_busy && !token_valid && !cabac_blocks_busy;
 
   logic        intra16;
   logic [ 5:0] cbp_pattern;
@@ -338,7 +336,7 @@ module pav_tq_length
     end
   end
 
-  // Header bins a cycle ahead of the sum
+  // Header bins a cycle ahead of the sum, as the fields hold from the request
   logic [CABAC_HEADER_W-1:0] cabac_header;
 
   always_ff @(posedge clk) begin
@@ -434,14 +432,12 @@ module pav_tq_length
     if (!rst_n) begin
       token_valid <= 1'b0;
       pending     <= 1'b0;
-      primed      <= 1'b0;
       sum_valid   <= 1'b0;
       done        <= 1'b0;
     end else begin
       token_valid <= block_valid;
       sum_valid   <= sum_go;
       done        <= sum_valid;
-      primed      <= pending && !sum_go;
       if (request) begin
         pending <= 1'b1;
       end else if (sum_go) begin

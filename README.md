@@ -166,7 +166,7 @@ per unit in `tools/README.rst`.
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 302 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
 | Intra search, S2 | 340 cycles | 157 cycles, 216 with port stalls | `make test-intra` |
-| Transform and reconstruction, S3 | 340 cycles | 215 (intra 16x16 and I_PCM re-coding), 171 (inter), at QP 0 to 3 | `make test-tq` |
+| Transform and reconstruction, S3 | 340 cycles | 214 (intra 16x16 and I_PCM re-coding), 170 (inter), at QP 0 to 3 | `make test-tq` |
 | Motion compensation, S3 | inside 340 cycles | 87 cycles from decision to done | `make test-mc` |
 | Deblocking, S4 | 300 cycles | 255 cycles | `make test-dbk` |
 | CABAC coder rate without output stalls | one bin per cycle | 20,000 bins in 20,000 cycles | `make test-ec-cabac` |
