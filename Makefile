@@ -66,7 +66,7 @@ $(shell mkdir -p $(addprefix $(BUILD)/,$(notdir $(wildcard dv/*))))
 include $(sort $(wildcard dv/*/unit.mk))
 
 # Tests that run in CI, listed as each one first passes
-UNIT_TESTS := test-lib test-model test-model-ffmpeg test-model-ffmpeg-cabac test-axi-mem test-apb-driver test-ctrl test-top test-axi test-ime \
+UNIT_TESTS := test-lib test-model test-model-ffmpeg test-model-ffmpeg-cabac test-model-rate test-axi-mem test-apb-driver test-ctrl test-top test-axi test-ime \
               test-mc test-md test-wcache test-fme test-ec test-intra test-dbk test-tq test-top-encode \
               test-top-cases-model test-top-streams test-top-measure
 

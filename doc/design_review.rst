@@ -150,8 +150,8 @@ The findings are listed in the following table.
      - Filler is also added whenever the trailing one-second total would
        fall below the band (encoder specification, section 9.4).
      - Not built yet: CBR rate control. The rule is in the reference model
-       (test-model-ffmpeg checks the windows), and the case is in the test
-       plan.
+       (test-model-ffmpeg checks the windows, test-model-rate runs the case
+       on the model), and the case is in the test plan.
    * - R13
      - A detailed scene after a static one, at a low frame QP, overflowed the
        frame's share of the CPB, which then underflowed.
@@ -160,8 +160,9 @@ The findings are listed in the following table.
        macroblock QP goes to 51 and then macroblocks are forced to P_Skip or
        zero residual, with a reserve for macroblocks in the pipeline (encoder
        specification, section 9.5).
-     - Not built yet: CBR rate control. The rule is in the reference model,
-       and the case is in the test plan.
+     - Not built yet: CBR rate control. The rule is in the reference model
+       (test-model-rate runs the case on the model), and the case is in the
+       test plan.
    * - R14
      - With a status queue as deep as the job queue, a fifth frame ended
        with no free status entry and its record was lost.

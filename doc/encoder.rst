@@ -1134,27 +1134,48 @@ pictures. It is initialised at reset and at the first picture whose
 RC_MODE, RC_BITRATE or RC_CPB_SIZE differs from the previous picture's:
 ``E = 0``, ``Qp`` = QP.QP_P and an empty history.
 
-Before each picture the target is
+Before each picture the buffer error ``e = (E - ((F * B) >> 1)) >> 3`` gives
+the target ``Tf`` of the picture, in bits times ``F``. In VBR
 
-  ``T = Clip3(R >> 2, 2R, R - ((E - ((F * B) >> 1)) >> 3))``
+  ``Tf = k * Clip3(R >> 2, 2R, R - e)``
 
-in bits times ``F``. The frame QP is ``Qp`` for a P picture and
-``Clip3(QP_MIN, QP_MAX, Qp - 2)`` for an IDR picture.
+with ``k = 4`` for an IDR picture and 1 for a P picture. In CBR the
+one-second band allows the buffer to move by only a few percent of ``R`` per
+second, so the buffer term is limited to ``R / 64``, and once ``F - 1``
+earlier pictures are in the history the target is also capped so that the
+trailing second stays under ``R + R/32``:
+
+  ``Tf = k * (R - Clip3(-(R >> 6), R >> 6, e))``
+
+  ``Tf = Min(Tf, F * (R + (R >> 5) - Wh))`` (history full only)
+
+  ``Tf = Max(R >> 2, Tf)``
+
+where ``Wh`` is the sum of the history. The frame QP is ``Qp`` for a P
+picture and ``Clip3(QP_MIN, QP_MAX, Qp - 2 + 6 * j)`` for an IDR picture, with
+``j = 0`` in VBR and, in CBR, ``j`` the smallest integer from 0 to 9 with
+``Tf * 2^j >= 4 * (R - Clip3(-(R >> 6), R >> 6, e))``, or 9 when there is
+none. An IDR picture squeezed by the cap is thus coded 6 QP higher for each
+halving of its target.
 
 After each picture of size ``b``:
 
 #. In CBR, the filler ``g`` (a multiple of 8 bits) is the smallest value that
    meets both ``E + F(b + g) - R >= 0`` (the decoder's buffer never
    overflows) and, once ``F - 1`` earlier pictures are in the history,
-   ``Wh + b + g >= R - (R >> 5)``, where ``Wh`` is the sum of the history. When
-   ``g`` is not 0 it is raised to at least 56 bits, and it is sent as one
-   filler NAL unit of ``g / 8`` bytes. In VBR ``g = 0``.
+   ``Wh + b + g >= R - (R >> 5)``. When ``g`` is not 0 it is raised to at
+   least 56 bits. It is then lowered, if needed, to the largest multiple of 8
+   that keeps ``E + F(b + g) - R <= F * B``, because filler must never empty
+   the decoder's buffer, and a value under 56 becomes 0. The filler is sent
+   as one filler NAL unit of ``g / 8`` bytes. In VBR ``g = 0``.
 #. ``E`` becomes ``E + F(b + g) - R`` in CBR and ``Max(0, E + F b - R)`` in
    VBR.
-#. For a P picture, with ``X = 64 F b`` and the target ``T`` it was coded
+#. For a P picture, with ``X = 64 F b`` and the target ``Tf`` it was coded
    with, ``Qp`` changes by the first matching step of the following table and
-   is then clipped to QP.QP_MIN .. QP.QP_MAX. An IDR picture leaves ``Qp``
-   unchanged.
+   is then clipped to QP.QP_MIN .. QP.QP_MAX. A negative step is not taken
+   when more than half of the picture's macroblocks are P_Skip, because such
+   a picture is small at any QP and a low ``Qp`` would be left for the next
+   detailed scene. An IDR picture leaves ``Qp`` unchanged.
 #. In CBR, ``b + g`` enters the history and the oldest entry leaves it when
    it holds more than ``F - 1``.
 
@@ -1165,32 +1186,39 @@ The QP steps are given in the following table.
 
    * - Condition
      - Step
-   * - ``X >= 102 T``
+   * - ``X >= 102 Tf``
      - +3
-   * - ``X >= 81 T``
+   * - ``X >= 81 Tf``
      - +2
-   * - ``X >= 72 T``
+   * - ``X >= 72 Tf``
      - +1
-   * - ``X <= 40 T``
+   * - ``X <= 40 Tf``
      - -3
-   * - ``X <= 51 T``
+   * - ``X <= 51 Tf``
      - -2
-   * - ``X <= 57 T``
+   * - ``X <= 57 Tf``
      - -1
    * - otherwise
      - 0
 
-The filler of step 1 is
-``g = 8 * ceil(Max(0, ceil((R - E) / F) - b, R - (R >> 5) - Wh - b) / 8)``
-with the window term only when the history is full. This is the one place
-where a division appears. It is done once per picture.
+Before its lower bound of 56 bits and its upper bound, the filler of step 1
+is ``g = 8 * ceil(Max(0, ceil((R - E) / F) - b, R - (R >> 5) - Wh - b) / 8)``,
+with the window term only when the history is full, and the upper bound is
+``8 * floor(Max(0, F * B - E + R - F * b) / (8 * F))``. These are the only
+divisions. They are done once per picture.
+
+The one-second band is held by the targets, the frame and macroblock QP and
+the filler, never by forced macroblocks. At a scene cut, when the first
+detailed picture is far over its target, the band can be exceeded for up to
+one second (``make test-model-rate`` reports the worst window of such a
+case).
 
 9.5 Macroblock QP and forced modes
 ----------------------------------
 
 In CBR and VBR the QP of macroblock ``n`` is computed at its S1 start from
-``S(n)``. With ``N = W * H`` macroblocks, ``Tf = T`` for a P picture and
-``Tf = 4T`` for an IDR picture, and, for ``n >= D``,
+``S(n)``. With ``N = W * H`` macroblocks, the picture target ``Tf`` of
+section 9.4 and, for ``n >= D``,
 
   ``dev = F * S(n) * N - Tf * (n - D + 1)``
 
@@ -1201,11 +1229,13 @@ to ``-bound .. bound``, with ``bound`` the field RC_MODE.MB_QP_BOUND
 (bits [19:16], 0 to 6, reset value 2), and the macroblock QP is
 ``Clip3(QP_MIN, QP_MAX, frame QP + delta)``.
 
-Each picture has a hard limit, in bits times ``F``:
+Each picture has a hard limit from the CPB fullness, in bits times ``F``:
 
-  ``Hl = F * B - E + R``, and in CBR ``Hl = Min(Hl, F * (R + (R >> 5) - Wh))``
+  ``Hl = F * B - E + R``
 
-(``Wh`` as in section 9.4, 0 while the history is not full). Let
+A picture within it never makes the decoder's buffer underflow. The limit
+does not depend on the one-second history, so forced macroblocks are the
+last resort against CPB underflow only. Let
 ``Rmax = Max(IPCM_LIMIT, 3200)``, an upper bound on the bits of any one
 macroblock, and ``a(k)`` = 96 bits for a macroblock that must be intra (IDR
 picture or refresh column) and 8 bits otherwise, an upper bound on its bits

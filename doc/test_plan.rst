@@ -62,6 +62,13 @@ at QP 0, 26 and 51, I_PCM inside a slice, P_Skip runs, escape codes,
 cabac_zero_words, CBR with forced macroblocks and filler) with ffmpeg against
 the reconstruction. It is part of ``make test``.
 
+``make test-model-rate`` runs CBR on the model over sequences of
+``dv/tests/cases`` at 320x240: a pan at 500 kbit/s (every one-second window
+from picture 10 on within ±5%), the static test card after a pan and the
+detailed scene after a static one of section 3.6 at 300 kbit/s. It checks the
+CPB of every case from the access unit sizes and reports the forced
+macroblocks and pictures. It is part of ``make test``.
+
 3. Top-level cases
 ==================
 
@@ -246,6 +253,9 @@ The following cases of the encoder specification have no top-level test yet.
   target (encoder specification, section 9.4).
 * CBR at 320x240 and 300 kbit/s, a long static scene followed by a detailed
   one. The CPB never underflows (encoder specification, section 9.5).
+
+The two CBR cases run on the model in ``make test-model-rate``, because the
+design does not build CBR yet.
 
 4. Coverage
 ===========

@@ -236,13 +236,27 @@ FrameResult Encoder::encode(const JobConfig &job, const Picture &source, const P
   int64_t    window       = 0;
   if (history_full)
     for (int64_t size : history_) window += size;
-  int64_t target = 0;
+  int64_t target    = 0;
+  int     idr_raise = 0;
   if (rate_enabled) {
     if (frame_rate < 1 || bitrate == 0 || cpb_size == 0)
       throw std::invalid_argument("CBR and VBR need FRAME_RATE, RC_BITRATE and RC_CPB_SIZE");
-    target = bitrate - ((buffer_level_ - ((frame_rate * cpb_size) >> 1)) >> 3);
-    target = std::max(bitrate >> 2, std::min(2 * bitrate, target));
-    result.qp = idr ? std::max(job.qp_min, std::min(job.qp_max, qp_p_ - 2)) : qp_p_;
+    const int64_t error = (buffer_level_ - ((frame_rate * cpb_size) >> 1)) >> 3;
+    if (cbr) {
+      // The one-second band limits how fast the buffer may move, so the buffer term is
+      // held to R / 64 and the trailing second caps the picture target.
+      target = bitrate - std::max(-(bitrate >> 6), std::min(bitrate >> 6, error));
+      if (idr) target *= 4;
+      const int64_t natural = target;
+      if (history_full) target = std::min(target, frame_rate * (bitrate + (bitrate >> 5) - window));
+      target = std::max(bitrate >> 2, target);
+      // an IDR picture squeezed by the window is coded 6 QP higher per halving
+      for (int64_t room = target; idr && room < natural && idr_raise < 54; room *= 2) idr_raise += 6;
+    } else {
+      target = std::max(bitrate >> 2, std::min(2 * bitrate, bitrate - error));
+      if (idr) target *= 4;
+    }
+    result.qp = idr ? std::max(job.qp_min, std::min(job.qp_max, qp_p_ - 2 + idr_raise)) : qp_p_;
   } else {
     result.qp = idr ? job.qp_i : job.qp_p;
   }
@@ -270,9 +284,8 @@ FrameResult Encoder::encode(const JobConfig &job, const Picture &source, const P
     const size_t escaped = nal_wrap(3, 5, whole_bytes.bytes()).size() - 5 - slice.bit_count() / 8;
     rate.enabled     = true;
     rate.frame_rate  = frame_rate;
-    rate.target      = idr ? 4 * target : target;
+    rate.target      = target;
     rate.hard_limit  = frame_rate * cpb_size - buffer_level_ + bitrate;
-    if (cbr) rate.hard_limit = std::min(rate.hard_limit, frame_rate * (bitrate + (bitrate >> 5) - window));
     rate.header_bits = int64_t(8 * result.bytes.size() + 8 * 5 + slice.bit_count() + 8 * escaped);
     rate.bound       = job.mb_qp_bound;
     rate.qp_min      = job.qp_min;
@@ -310,6 +323,11 @@ FrameResult Encoder::encode(const JobConfig &job, const Picture &source, const P
       if (history_full) shortfall = std::max(shortfall, bitrate - (bitrate >> 5) - window - size);
       filler = 8 * ceil_div(shortfall, 8);
       if (filler != 0) filler = std::max<int64_t>(filler, 56);
+      // filler never empties the CPB
+      const int64_t room =
+          std::max<int64_t>(0, frame_rate * cpb_size - buffer_level_ + bitrate - frame_rate * size);
+      filler = std::min(filler, 8 * (room / (8 * frame_rate)));
+      if (filler < 56) filler = 0;
       buffer_level_ += frame_rate * (size + filler) - bitrate;
     } else {
       buffer_level_ = std::max<int64_t>(0, buffer_level_ + frame_rate * size - bitrate);
@@ -330,6 +348,11 @@ FrameResult Encoder::encode(const JobConfig &job, const Picture &source, const P
       } else if (scaled <= 57 * target) {
         step = -1;
       }
+      // A picture that is mostly P_Skip is small at any QP. Lowering Qp on it would
+      // only leave a low QP for the next detailed scene.
+      int skipped = 0;
+      for (const MbRecord &record : result.macroblocks) skipped += record.type == MbType::P_SKIP;
+      if (step < 0 && 2 * skipped > int(result.macroblocks.size())) step = 0;
       qp_p_ = std::max(job.qp_min, std::min(job.qp_max, qp_p_ + step));
     }
     if (cbr) {

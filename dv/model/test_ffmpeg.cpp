@@ -18,6 +18,7 @@
 #include <vector>
 
 #include "pav_model.h"
+#include "test_known.h"
 
 using namespace pav_model;
 
@@ -283,7 +284,12 @@ const char *type_name(MbType type) {
   }
 }
 
-void fail(const std::string &name, const std::string &message) {
+pav_test::KnownFailures   known;
+std::vector<std::string> names_run;
+
+// check names a failure that the known-failure list may hold
+void fail(const std::string &name, const std::string &message, const std::string &check = "") {
+  if (!check.empty() && known.listed(name, check, message)) return;
   failures++;
   std::printf("  %s: %s\n", name.c_str(), message.c_str());
 }
@@ -344,6 +350,7 @@ void compare(const std::string &name, const std::vector<uint8_t> &expected,
 }
 
 void run_case(const Case &test) {
+  names_run.push_back(test.name);
   JobConfig    job;
   BuildOptions options;
   job.width  = test.width;
@@ -451,8 +458,10 @@ void run_case(const Case &test) {
       long window = 0;
       for (size_t k = end + 1 - size_t(job.frame_rate); k <= end; k++) window += sizes[k];
       if (20 * std::labs(window - rate) > rate)
-        fail(test.name, "window ending at picture " + std::to_string(end) + " holds " +
-                            std::to_string(window) + " bits against " + std::to_string(rate));
+        fail(test.name,
+             "window ending at picture " + std::to_string(end) + " holds " + std::to_string(window) +
+                 " bits against " + std::to_string(rate),
+             "window");
     }
   }
   filler_sum += filler_total;
@@ -582,6 +591,7 @@ int run_cabac_cases(const std::string &cli_path) {
   std::printf("  I_PCM inside a slice %ld, longest P_Skip run %d, largest level %d, cabac_zero_words %ld, "
               "forced %ld, filler %ld bytes\n",
               pcm_inside_total, longest_skip_run, largest_level, zero_word_total, forced_total, filler_sum);
+  known.report_passing(names_run);
   if (failures == 0) {
     std::printf("PASS model_ffmpeg_cabac\n");
     return 0;
@@ -591,17 +601,23 @@ int run_cabac_cases(const std::string &cli_path) {
 }
 
 int main(int argc, char **argv) {
-  if (argc < 3 || argc > 4 || (argc == 4 && std::string(argv[3]) != "cabac")) {
-    std::fprintf(stderr, "usage: test_ffmpeg BUILD_FOLDER PAV_MODEL_CLI [cabac]\n");
+  if (argc < 4 || argc > 5 || (argc == 5 && std::string(argv[4]) != "cabac")) {
+    std::fprintf(stderr, "usage: test_ffmpeg BUILD_FOLDER PAV_MODEL_CLI KNOWN_FAILURES [cabac]\n");
     return 2;
   }
-  build_folder = argv[1];
+  build_folder     = argv[1];
+  const bool cabac = argc == 5;
 
+  std::string message;
+  if (!known.load(argv[3], cabac ? "model_ffmpeg_cabac" : "model_ffmpeg", message)) {
+    std::printf("FAIL model_ffmpeg %s\n", message.c_str());
+    return 1;
+  }
   if (std::system("ffmpeg -version > /dev/null 2>&1") != 0) {
     std::printf("FAIL model_ffmpeg ffmpeg is not installed\n");
     return 1;
   }
-  if (argc == 4) return run_cabac_cases(argv[2]);
+  if (cabac) return run_cabac_cases(argv[2]);
 
   const std::vector<Case> cases = {
       {"gradient_64x48", 64, 48, 4, gradient(), nullptr},
@@ -776,6 +792,7 @@ int main(int argc, char **argv) {
   if (filler_sum == 0) fail("coverage", "no filler data");
   if (varied_qp == 0) fail("coverage", "no picture with varying macroblock QP");
 
+  known.report_passing(names_run);
   if (failures == 0) {
     std::printf("PASS model_ffmpeg\n");
     return 0;

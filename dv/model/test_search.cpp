@@ -562,13 +562,27 @@ class RateCheck {
 
   int frame_qp(bool idr) {
     if (job_.rc_mode == 0) return idr ? job_.qp_i : job_.qp_p;
-    const long long raw = rate_ - ((level_ - ((fps_ * cpb_) >> 1)) >> 3);
-    target_             = std::max(rate_ >> 2, std::min(2 * rate_, raw));
-    return idr ? std::max(job_.qp_min, std::min(job_.qp_max, qp_p_ - 2)) : qp_p_;
+    const long long error = (level_ - ((fps_ * cpb_) >> 1)) >> 3;
+    int             raise = 0;
+    if (job_.rc_mode == 1) {
+      const long long limit = rate_ >> 6;
+      target_               = (rate_ - std::max(-limit, std::min(limit, error))) * (idr ? 4 : 1);
+      const long long ideal = target_;
+      if ((long long)(history_.size()) == fps_ - 1) {
+        long long window = 0;
+        for (long long size : history_) window += size;
+        target_ = std::min(target_, fps_ * (rate_ + (rate_ >> 5) - window));
+      }
+      target_ = std::max(rate_ >> 2, target_);
+      while (idr && raise < 54 && (target_ << (raise / 6)) < ideal) raise += 6;
+    } else {
+      target_ = std::max(rate_ >> 2, std::min(2 * rate_, rate_ - error)) * (idr ? 4 : 1);
+    }
+    return idr ? std::max(job_.qp_min, std::min(job_.qp_max, qp_p_ - 2 + raise)) : qp_p_;
   }
 
   // returns the expected filler bytes
-  long long update(bool idr, long long bytes_without_filler) {
+  long long update(bool idr, long long bytes_without_filler, int skipped, int macroblocks) {
     if (job_.rc_mode == 0) return 0;
     const long long b      = 8 * bytes_without_filler;
     long long       filler = 0;
@@ -576,10 +590,13 @@ class RateCheck {
     long long       window = 0;
     for (long long size : history_) window += size;
     if (job_.rc_mode == 1) {
-      // smallest multiple of 8 that keeps the level and the window up
+      // smallest multiple of 8 that keeps the level and the window up, then no more than
+      // the CPB holds
       long long g = 0;
       while (level_ + fps_ * (b + g) - rate_ < 0 || (full && window + b + g < rate_ - (rate_ >> 5))) g += 8;
       if (g != 0 && g < 56) g = 56;
+      while (g > 0 && level_ + fps_ * (b + g) - rate_ > fps_ * cpb_) g -= 8;
+      if (g < 56) g = 0;
       filler = g;
       level_ = level_ + fps_ * (b + g) - rate_;
     } else {
@@ -594,6 +611,7 @@ class RateCheck {
       else if (x <= 40 * target_) step = -3;
       else if (x <= 51 * target_) step = -2;
       else if (x <= 57 * target_) step = -1;
+      if (2 * skipped > macroblocks) step = std::max(step, 0);
       qp_p_ = std::max(job_.qp_min, std::min(job_.qp_max, qp_p_ + step));
     }
     if (job_.rc_mode == 1) {
@@ -631,7 +649,10 @@ void run_sequence(const std::string &name, int width, int height, int frames, un
     FrameResult result = encoder.encode(job, source, frame == 0 ? nullptr : &reference);
     const bool  idr    = result.type == FrameType::IDR;
     expect(result.qp == rate.frame_qp(idr), name + " frame " + std::to_string(frame) + " frame QP");
-    const long long filler = rate.update(idr, (long long)(result.bytes.size()) - result.filler_bytes);
+    int skipped = 0;
+    for (const MbRecord &record : result.macroblocks) skipped += record.type == MbType::P_SKIP;
+    const long long filler = rate.update(idr, (long long)(result.bytes.size()) - result.filler_bytes, skipped,
+                                         int(result.macroblocks.size()));
     expect(result.filler_bytes == filler, name + " frame " + std::to_string(frame) + " filler " +
                                               std::to_string(result.filler_bytes) + " expected " +
                                               std::to_string(filler));

@@ -9,7 +9,7 @@ MODEL_OBJ      := $(patsubst $(MODEL_DIR)/%.cpp,$(MODEL_OUT)/obj/%.o,$(MODEL_SRC
 MODEL_HDR      := $(wildcard $(MODEL_DIR)/*.h)
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR)
 
-.PHONY: test-model test-model-ffmpeg test-model-ffmpeg-cabac
+.PHONY: test-model test-model-ffmpeg test-model-ffmpeg-cabac test-model-rate
 
 $(MODEL_OUT)/obj/%.o: $(MODEL_DIR)/%.cpp $(MODEL_HDR)
 	mkdir -p $(@D)
@@ -23,10 +23,20 @@ test-model: $(MODEL_OUT)/test_kernels $(MODEL_OUT)/test_search $(MODEL_OUT)/test
 	$(MODEL_OUT)/test_search
 	$(MODEL_OUT)/test_cabac
 
-test-model-ffmpeg: $(MODEL_OUT)/test_ffmpeg $(MODEL_OUT)/pav_model_cli
+test-model-ffmpeg: $(MODEL_OUT)/test_ffmpeg $(MODEL_OUT)/pav_model_cli $(MODEL_DIR)/known_failures.tsv
 	mkdir -p $(MODEL_OUT)/streams
-	$< $(MODEL_OUT)/streams $(MODEL_OUT)/pav_model_cli
+	$< $(MODEL_OUT)/streams $(MODEL_OUT)/pav_model_cli $(MODEL_DIR)/known_failures.tsv
 
-test-model-ffmpeg-cabac: $(MODEL_OUT)/test_ffmpeg $(MODEL_OUT)/pav_model_cli
+test-model-ffmpeg-cabac: $(MODEL_OUT)/test_ffmpeg $(MODEL_OUT)/pav_model_cli $(MODEL_DIR)/known_failures.tsv
 	mkdir -p $(MODEL_OUT)/streams
-	$< $(MODEL_OUT)/streams $(MODEL_OUT)/pav_model_cli cabac
+	$< $(MODEL_OUT)/streams $(MODEL_OUT)/pav_model_cli $(MODEL_DIR)/known_failures.tsv cabac
+
+# CBR windows and CPB bounds on sequences of dv/tests/cases
+RATE_CASES := pan_320x240 bars_after_pan_320x240 detail_after_static_320x240
+
+$(MODEL_OUT)/test_rate: $(MODEL_DIR)/test_rate.cpp $(MODEL_OBJ) $(MODEL_HDR)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $< $(MODEL_OBJ)
+
+test-model-rate: $(MODEL_OUT)/test_rate $(MODEL_DIR)/known_failures.tsv \
+                 $(addprefix $(BUILD)/cases/,$(addsuffix .nv12,$(RATE_CASES)))
+	$< $(BUILD)/cases $(MODEL_DIR)/known_failures.tsv

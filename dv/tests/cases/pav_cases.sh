@@ -26,6 +26,21 @@ synth() {
   python3 "$here/pav_synth.py" "$@" "$output"
 }
 
+# Parts written one after another into the output
+concat() {
+  local final=$output part index=0
+  : > "$final.parts"
+  for part in "$@"; do
+    output=$final.part$index
+    eval "$part"
+    cat "$output" >> "$final.parts"
+    rm -f "$output"
+    index=$((index + 1))
+  done
+  mv "$final.parts" "$final"
+  output=$final
+}
+
 case $name in
   testsrc_352x288)     lavfi testsrc=size=352x288:rate=30 3 ;;
   testsrc2_640x360)    lavfi testsrc2=size=640x360:rate=30 3 ;;
@@ -43,5 +58,13 @@ case $name in
                          --pan-x 40 --pan-y 24 ;;
   skipintra_320x192)   synth skipintra --width 320 --height 192 --frames 3 --seed 17 ;;
   noise_64x48)         synth noise --width 64 --height 48 --frames 2 --seed 13 ;;
+  pan_320x240)         synth camera --width 320 --height 240 --frames 60 --seed 19 \
+                         --pan-x 1.35 --pan-y -0.55 --rotate 0.12 --noise 1 ;;
+  bars_after_pan_320x240)
+                       concat "synth camera --width 320 --height 240 --frames 20 --seed 23 --pan-x 2.1 --pan-y 0.8 --noise 1" \
+                              "lavfi smptebars=size=320x240:rate=30 70" ;;
+  detail_after_static_320x240)
+                       concat "synth camera --width 320 --height 240 --frames 60 --seed 29" \
+                              "synth camera --width 320 --height 240 --frames 30 --seed 31 --pan-x 3.3 --pan-y -2.7 --rotate 0.6 --noise 6" ;;
   *) echo "pav_cases.sh: no sequence named $name" >&2; exit 1 ;;
 esac

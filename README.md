@@ -83,7 +83,9 @@ generated into `build/cases` by the scripts in `dv/tests/cases`. Top-level
 tests that are expected to fail are listed with their reasons in
 `dv/top/known_failures.tsv`. The harness reports a listed test that fails as
 KNOWN without failing the run, reports a listed test that passes so that its
-line can be removed, and fails on any other failure.
+line can be removed, and fails on any other failure. The model tests keep
+their expected failures in `dv/model/known_failures.tsv` and treat them the
+same way.
 
 Testbenches compile through ccache, with the cache in `build/ccache`. A
 mutant copy compiles through the cache of the tree that made it, so it
@@ -145,7 +147,7 @@ The following table gives the state of each part.
 | Rate control | fixed QP only | through the top-level tests |
 | Whole encoder, I and P pictures, CAVLC | built | `make test-top-encode`, `make test-top-streams` |
 | CABAC, intra 4x4, CBR and VBR, column refresh | specified, not built | none |
-| Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac` |
+| Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac`, `make test-model-rate` |
 
 ## Measured results
 
@@ -171,6 +173,7 @@ per unit in `tools/README.rst`.
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
 | Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, transform) and 0.03 ns (integer search), not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
+| One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -1.96% worst (CAVLC), -2.87% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
 | Formal proofs | every proof passes | 6 of 6 pass, 4 unbounded and 2 bounded (depths in the test plan) | `make formal` |
 | Wall time of `make check` from a clean clone, 8 cores | 10 minutes | 8 min 51 s and 11 min 8 s of wall time in two runs (54 and 67 min of CPU time), so the aim is not always met | `.ci/run` |
 
@@ -208,10 +211,14 @@ Each line gives an open point and its reason.
    -1..2 in a P picture) counts more than 96 bits, and a forced P_Skip that
    is the last macroblock counts 16. The rule is kept until rate control is
    revised for CABAC.
-6. With the CBR rules of the specification, the model forces many P_Skip
-   pictures at low rates once the one-second history is full (for example 8
-   to 11 of 60 pictures at 320x240 and 0.5 Mbit/s), although the ±5% windows
-   hold.
+6. CBR holds the one-second band by the picture targets, the frame and
+   macroblock QP and filler, and forces macroblocks only against CPB
+   underflow (`doc/encoder.rst` sections 9.4 and 9.5). At a scene cut the
+   band is exceeded for up to one second: +39.7% for a detailed scene after
+   a static one at 320x240 and 300 kbit/s (`make test-model-rate`, a case
+   that checks the CPB only). At 5 pictures per second an IDR picture of a
+   period of 12 exceeds the band by 6.8% (`make test-model-ffmpeg`, case
+   `cbr_128x96`, listed in `dv/model/known_failures.tsv`).
 7. The window banks grant the integer search port first, then motion
    compensation and the fractional search. With every reader at full rate
    (`make test-wcache`), motion compensation and fractional search reads wait
