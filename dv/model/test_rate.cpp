@@ -54,6 +54,7 @@ struct Case {
   uint32_t    cpb_size;
   int         first_window;  // first picture of the earliest window that must hold the band
   bool        check_windows;
+  bool        check_unforced;  // the CPB is never near underflow, so nothing may be forced
 };
 
 // Runs one CBR sequence. The CPB check follows the leaky bucket of the encoder
@@ -140,6 +141,11 @@ void run(const std::string &folder, const Case &test) {
     }
     if (20 * std::labs(window - rate) > rate) windows_out++;
   }
+  if (test.check_unforced && forced_blocks > 0)
+    fail(test.name,
+         std::to_string(forced_blocks) + " macroblocks forced in " + std::to_string(forced_pictures) +
+             " pictures",
+         "forced");
   if (test.check_windows && windows_out > 0)
     fail(test.name,
          std::to_string(windows_out) + " windows outside +-5%, worst " + std::to_string(worst_window) +
@@ -167,11 +173,11 @@ int main(int argc, char **argv) {
     return 1;
   }
   const Case cases[] = {
-      {"cbr_pan_500k", "pan_320x240", 320, 240, 0, 500000, 500000, 10, true},
-      {"cbr_pan_500k_cabac", "pan_320x240", 320, 240, 1, 500000, 500000, 10, true},
-      {"cbr_bars_after_pan_300k", "bars_after_pan_320x240", 320, 240, 0, 300000, 300000, 10, true},
+      {"cbr_pan_500k", "pan_320x240", 320, 240, 0, 500000, 500000, 10, true, true},
+      {"cbr_pan_500k_cabac", "pan_320x240", 320, 240, 1, 500000, 500000, 10, true, true},
+      {"cbr_bars_after_pan_300k", "bars_after_pan_320x240", 320, 240, 0, 300000, 300000, 10, true, true},
       {"cbr_detail_after_static_300k", "detail_after_static_320x240", 320, 240, 0, 300000, 300000, 10,
-       false},
+       false, false},
   };
   std::vector<std::string> names_run;
   for (const Case &test : cases) {

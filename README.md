@@ -255,10 +255,11 @@ Each line gives an open point and its reason.
     selected), but no equivalence proof has been run and both waivers are
     used. They are listed in `dv/mutants/known.tsv`. M30 is proved
     equivalent (`make prove-m30`).
-14. The test plan cases of section 3.6 are not written: the colour change
-    at equal luma and the one-sample stripes under a half-sample skip
-    vector, CABAC I_PCM at QP 0, and the two CBR cases. The top-level harness
-    runs one seed per case.
+14. The top-level cases of section 3.6 of the test plan are not written: the
+    colour change at equal luma and the one-sample stripes under a
+    half-sample skip vector, CABAC I_PCM at QP 0, and the two CBR cases
+    (these two run on the model in `make test-model-rate`). The top-level
+    harness runs one seed per case.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
