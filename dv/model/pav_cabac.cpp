@@ -38,6 +38,9 @@ void CabacEncoder::init_contexts(int slice_qp, int init_type) {
   for (int index = 0; index < cabac_context_count; index++)
     contexts_[index] = cabac_init_context(tables_.m[init_type][index], tables_.n[init_type][index],
                                           slice_qp);
+  // end_of_slice_flag has no m and n. Clause 9.3.1.1 gives it pStateIdx 63 and valMPS 0.
+  contexts_[276].state = 63;
+  contexts_[276].mps   = 0;
 }
 
 void CabacEncoder::start(BitWriter &out) {

@@ -270,6 +270,14 @@ void test_standard_tables() {
     check_equal(tables.m[entry.type][entry.index], entry.m, name + " m");
     check_equal(tables.n[entry.type][entry.index], entry.n, name + " n");
   }
+
+  // end_of_slice_flag starts in pStateIdx 63 with valMPS 0 (clause 9.3.1.1)
+  CabacEncoder encoder(tables);
+  for (int type = 0; type < 4; type++) {
+    encoder.init_contexts(26, type);
+    check_equal(encoder.context(276).state, 63, "ctxIdx 276 pStateIdx");
+    check_equal(encoder.context(276).mps, 0, "ctxIdx 276 valMPS");
+  }
 }
 
 // -----------------------------------------------------------------------------
