@@ -14,7 +14,7 @@ COV_SECTIONS := Exclusions "Lines and branches" "Cover points" "Largest uncovere
 .PHONY: coverage
 
 # Tests that coverage runs again, by default those of make test
-COV_TESTS ?= $(UNIT_TESTS)
+COV_TESTS ?= $(filter-out test-model%,$(UNIT_TESTS))
 
 # Each test target runs in a folder of its own under COV_BUILD/run, which
 # links to the sources, because every run writes coverage.dat in the folder
@@ -38,6 +38,6 @@ coverage:
 
 coverage-run-%:
 	mkdir -p $(COV_BUILD)/run/$*
-	for entry in Makefile rtl dv doc tools; do ln -sfn $(CURDIR)/$$entry $(COV_BUILD)/run/$*/$$entry; done
+	for entry in $(filter-out $(BUILD),$(wildcard *)); do ln -sfn $(CURDIR)/$$entry $(COV_BUILD)/run/$*/$$entry; done
 	PAV_COVERAGE_DIR=$(abspath $(COV_DATA)) $(MAKE) --no-print-directory -C $(COV_BUILD)/run/$* \
 	  CCACHE_DIR=$(abspath $(BUILD))/ccache VFLAGS_TB="$(VFLAGS_TB) $(COV_OPTIONS)" $*
