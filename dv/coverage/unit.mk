@@ -13,7 +13,7 @@ COV_SECTIONS := Exclusions "Lines and branches" "Cover points" "Largest uncovere
 
 .PHONY: coverage
 
-# Tests that coverage runs again, by default those of make test
+# Tests that coverage runs again, by default those of make test that build RTL
 COV_TESTS ?= $(filter-out test-model%,$(UNIT_TESTS))
 
 # Each test target runs in a folder of its own under COV_BUILD/run, which
