@@ -21,7 +21,8 @@ The unit tests in the following table run in ``make test``.
 ============== =================================================================
 Target         Main cases
 ============== =================================================================
-test-lib       clock gate held open in reset, RAM wrappers against an array
+test-lib       clock gate held open in reset, FIFO against a reference queue,
+               RAM wrappers against an array
 test-model     model kernels against worked cases, CAVLC parse-back, second
                implementation of the search and decision rules, CABAC coder
                and bins against worked cases, CABAC slice parse-back
@@ -38,7 +39,11 @@ test-wcache    fill across row ends, clamping at all picture edges, stalls on
                unfilled slots, source fetch of odd sizes, both ranges
 test-ime       partition SADs, early skip, early exit, ties, range limits,
                stalled ports
-test-fme       first-form SATD costs, early-skip entries, far-off vectors
+test-fme       every candidate cost of every partition against the testbench's
+               own bilinear SATD, final vectors and costs against the model,
+               S2 predictor from the top neighbours, candidates out of range,
+               windows far off the picture, early-skip and forced intra
+               entries, stalled ports, both ranges
 test-intra     16x16, chroma and 4x4 modes at every picture edge, all nine 4x4
                modes, the three predicted-mode cases, missing top-right
                blocks inside the macroblock and at the right picture edge,
@@ -46,9 +51,12 @@ test-intra     16x16, chroma and 4x4 modes at every picture edge, all nine 4x4
                other macroblocks, chroma rows after the last 4x4 block, reset
                between pictures, the stage budget at 1 to 2 cycles of port
                latency
-test-md        decisions, skip service, skip and I_PCM re-decision
-test-mc        every quarter and eighth position, far-off vectors
-test-tq        every QP, intra and inter, chroma offsets, level clip
+test-md        decisions, skip service, skip and I_PCM re-decision, both ranges
+test-mc        every quarter and eighth position, far-off vectors, both ranges
+test-tq        every QP, intra and inter, chroma offsets, level clip, CAVLC
+               length against the model kernels with neighbour counts and
+               skip runs, length 0 at the skip vector, I_PCM re-coding also
+               at QP 0
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
                emulation prevention
@@ -68,25 +76,176 @@ yet hold the standard's CABAC tables.
 3. Top-level cases
 ==================
 
-The cases below need the whole pipeline. The group ``encode`` of the
-top-level harness (``make test-top-encode``) holds the first of them and is
-not yet part of ``make test``, because the pipeline does not encode end to
-end.
+3.1 Harness
+-----------
 
-* I and P sequences at 352x288, 640x360, a width and a height that are not
-  multiples of 16, and one 1920x1080 frame pair, from ffmpeg test sources and
-  NumPy pans and rotations. The stream equals the model bit for bit, ffmpeg
-  decodes it without error, and the decoded frames equal the reconstruction.
-* QP 0 and 51, I_PCM fallback, vectors far off every picture edge.
-* Ring wrap and ring-full stall, with the read pointer moved late.
-* SLVERR on a read and on a write in mid-frame, and on the last
-  reconstruction and bitstream writes of a frame. The frame reports the
-  error and the next frame is an IDR picture that decodes.
-* Reset in mid-traffic, then a clean encode, and an access in the first
-  cycle after reset.
-* Configuration changes between frames with jobs queued.
-* The same stream at 0 and 60 cycles of read latency and with random
-  back-pressure.
+The top-level harness drives the APB port as software would, runs the AXI
+memory model with the latency and back-pressure of each case, drains the
+bitstream ring and pops the status queue. Every sequence case is checked as
+follows:
+
+* the bytes of every frame that is not aborted equal the model's bit for bit,
+  and the reconstruction in memory equals the model's over the coded size;
+* the status record's FRAME_TYPE, FRAME_NUM and QP equal the model's, and
+  STAT_OFFSET follows the previous frame;
+* ffmpeg decodes each run of frames from an IDR picture to the next abort,
+  reset or size change with no message, and every decoded picture equals the
+  model's and the design's reconstruction, cropped, byte for byte;
+* the harness parses every run down to its coded vectors with a CAVLC parser
+  of its own, and no vector leaves the range of the build (±SEARCH_RANGE_X by
+  ±32 samples). Where the bytes equal the model's, the parsed types and
+  vectors must equal the model's records, which checks the parser;
+* no AXI burst leaves the buffers the case allocated;
+* the stimulus reaches the corner the case is named for, measured on the
+  model's records (an I_PCM macroblock, blocks predicted from wholly outside
+  each picture edge, an early-skip macroblock followed by an intra one).
+
+The model runs with the full form of the fractional search and without the
+intra 4x4 search, which is what the design builds today. Both options are set
+in ``dv/top/pav_top_build.h`` only. ``make test-top-cases-model`` runs every
+case on the model alone, with the model's bytes in place of the design's.
+
+3.2 Sequences
+-------------
+
+The sequences are generated into ``build/cases`` at test time by
+``dv/tests/cases/pav_cases.sh``. No video is committed. The ffmpeg sources
+are written by the following command, with SOURCE and N from the table.
+
+::
+
+   ffmpeg -nostdin -v error -y -f lavfi -i SOURCE -frames:v N -pix_fmt nv12 -f rawvideo OUTPUT
+
+The NumPy sequences come from ``dv/tests/cases/pav_synth.py``. Their texture
+is a sum of 48 sinusoids of random direction with periods of 3 to 120 samples
+and 24 soft discs, sampled at exact real coordinates, so a pan or rotation
+moves it by any fraction of a sample. The sequences are listed in the
+following table.
+
+==================== ========================================== ====== ==========================
+Sequence             Source                                     Frames Motion
+==================== ========================================== ====== ==========================
+testsrc_352x288      ``testsrc=size=352x288:rate=30``           3      test card
+testsrc2_640x360     ``testsrc2=size=640x360:rate=30``          3      test card
+testsrc2_1920x1080   ``testsrc2=size=1920x1080:rate=30``        2      test card
+smptebars_250x134    ``smptebars=size=250x134:rate=30``         3      static, cropped
+smptebars_640x360    ``smptebars=size=640x360:rate=30``         6      static
+mandelbrot_352x288   ``mandelbrot=size=352x288:rate=30``        3      zoom
+pan_352x288          NumPy camera, seed 3                       4      (0.37, -0.61) per frame
+pan_302x170          NumPy camera, seed 5                       4      (-1.25, 0.75), 0.2 degree
+rotate_640x360       NumPy camera, seed 7                       5      (2.3, -1.1), 0.35 degree
+edges_352x288        NumPy edge shifts, seed 11                 5      (±40, ±24), whole samples
+skipintra_320x192    NumPy static texture, seed 17              3      see the case below
+noise_64x48          NumPy uniform noise, seed 13               2      none
+==================== ========================================== ====== ==========================
+
+Each frame of edges_352x288 is the previous frame moved by a whole-sample
+vector with the edge samples repeated, which is the prediction a decoder forms
+for a vector that points outside the picture. The vectors of consecutive
+frames are (40, 24), (-40, -24), (40, -24) and (-40, 24), so every edge and
+corner is left in turn.
+
+3.3 Cases
+---------
+
+The first end-to-end cases are in the group ``encode`` (``make
+test-top-encode``, default and 64-bit bus builds): stream headers, an early
+read and write error, a ring stall, a decode by ffmpeg and two short model
+comparisons (80x56 at QP 26 and 28, 120x64 at QP 30). The sequence cases are
+in the groups ``stream`` (``make test-top-stream-group``), ``corner`` (``make
+test-top-corner-group``) and ``robust`` (``make test-top-robust-group``).
+In the table below the cases named seq form the group stream,
+qp0_mandelbrot to far_off_edges form corner, and the rest form robust. ``make
+test-top-streams`` runs all three. Unless stated, the memory answers reads in 0 to
+20 cycles with 10% back-pressure on every channel, and two jobs are queued
+ahead. The cases are listed in the following table.
+
+======================== ======================================================================
+Case                     Stimulus
+======================== ======================================================================
+seq_testsrc_352x288      testsrc_352x288, all frames, reset register values
+seq_pan_352x288          pan_352x288
+seq_mandelbrot_352x288   mandelbrot_352x288
+seq_testsrc2_640x360     testsrc2_640x360
+seq_rotate_640x360       rotate_640x360, first three frames
+seq_crop_bars_250x134    smptebars_250x134, width and height not multiples of 16
+seq_crop_pan_302x170     pan_302x170, first three frames
+seq_1920x1080            testsrc2_1920x1080, one IDR and one P picture
+qp0_mandelbrot           mandelbrot_352x288 at QP 0 (I and P)
+qp51_testsrc2            testsrc2_640x360 at QP 51 (I and P)
+ipcm_noise               noise_64x48 at QP 10, every macroblock over IPCM_LIMIT
+ipcm_limit_lowered       testsrc_352x288 with IPCM_LIMIT 600
+far_off_edges            edges_352x288 at QP 16
+ring_wrap_small          pan_302x170 into a 2,048-byte ring, which must wrap
+ring_full_late_read      pan_302x170 into a 1,024-byte ring that is drained only 5,000
+                         cycles after STATUS.RING_STALLED is seen
+read_error_mid_frame     SLVERR on the middle source luma burst (read ID 2) of frame 1
+write_error_mid_frame    SLVERR on the middle reconstruction burst (write ID 0) of frame 1
+error_last_recon_write   SLVERR on the last reconstruction burst of frame 1
+error_last_stream_write  SLVERR on the last bitstream burst of frame 1
+reset_mid_frame          reset halfway through frame 1 with bursts outstanding, an ID read
+                         in the first cycle after reset, then frames 2 and 3
+config_change_queued     four jobs queued, QP_P changed at frames 1 and 2, size 302x170
+                         from frame 3, deblocking offsets and chroma QP offset at frame 4
+timing_invariance        pan_302x170 coded again at 0-cycle reads, 60-cycle reads and
+                         0 to 60 cycles with 30% back-pressure, all with the same bytes
+early_skip_then_intra    skipintra_320x192 at QP_I 12, reads of 0 to 60 cycles and 30%
+                         back-pressure
+======================== ======================================================================
+
+The error cases are run twice. A clean pass finds the bursts of frame 1, and
+the second pass, from reset, answers the chosen burst with SLVERR. The frame
+must end with AXI_ERROR and ABORTED in its record, ERR_INFO and ERR_ADDR must
+name the burst, IRQ_STATUS.FRAME_ERROR must be set, and the next frame must be
+an IDR picture that decodes. The frame next to an event runs with no job
+queued behind it.
+
+In skipintra_320x192 every fourth macroblock of the later frames is replaced
+by the repeated last column of its left neighbour, and the rest of the
+picture does not change. The left macroblock is a skip candidate, and the
+replaced one is predicted best by intra 16x16 horizontal prediction from the
+left neighbour's source samples, which the source buffer must still hold.
+
+3.4 Measurements
+----------------
+
+``make test-top-measure`` runs the group ``measure``. Each case prints a line
+that starts with ``FIGURE`` and the name of its target, and fails when the
+figure is above the target. The measurements are listed in the following
+table.
+
+=============================== ======================================================= ==========
+Case                            Figure                                                  Target
+=============================== ======================================================= ==========
+measure_cycles_per_macroblock   cycles from the end of the IDR picture to the end of    360
+                                the last frame over the P macroblocks, rotate_640x360,
+                                reset register values, every read answered in exactly
+                                60 cycles
+measure_reference_reads         bytes requested on the AR channel with IDs 0 and 1 over 2,304
+                                the P macroblocks, rotate_640x360, ±64x±32 build
+measure_static_enables          share of clock edges with the enable of the clock gate  20%
+                                asserted in u_ime, u_fme, u_intra and u_tq over the P
+                                frames of smptebars_640x360
+=============================== ======================================================= ==========
+
+The clock enables are counted by ``dv/top/pav_clk_probe.sv``, which is bound
+into every instance of ``pav_clk_gate`` and reports its instance path and
+counts through DPI-C. Every gate is printed, and a unit without a gate fails
+the case.
+
+3.5 Known failures
+------------------
+
+``dv/top/known_failures.tsv`` lists the top-level cases that are expected to
+fail, each with its reason. The harness reports a listed case that fails as
+KNOWN and does not fail the run, and reports a listed case that passes so
+that its line can be removed.
+
+3.6 Cases not yet written
+-------------------------
+
+The following cases of the encoder specification have no top-level test yet.
+
 * A colour change at equal luma on a static scene, and one-sample stripes
   under a half-sample skip vector. Both must be coded with residual, not as
   P_Skip (encoder specification, section 7.3).
@@ -98,7 +257,201 @@ end.
   target (encoder specification, section 9.4).
 * CBR at 320x240 and 300 kbit/s, a long static scene followed by a detailed
   one. The CPB never underflows (encoder specification, section 9.5).
-* Measurements: cycles per macroblock over P frames of a moving 640x360
-  sequence at 60-cycle read latency, reference read bytes per macroblock at
-  ±64x±32, and the share of cycles with the search, intra and transform
-  clock enables asserted on a static scene.
+
+4. Coverage
+===========
+
+4.1 Measurement
+---------------
+
+``make coverage`` builds every testbench of ``make test`` again with line
+and user coverage, runs the same tests on the same seeds and merges the
+databases. Verilator 5.052 has no option of its own for branches. Its line
+coverage also records both arms of every ``if`` and of every conditional
+operator as branch points, and these give the branch figure. Case items are
+counted as lines. Points of one source line are merged over instances,
+parameter sets and testbenches.
+
+The tests run one after another, because every run writes its database in
+the working folder before it is moved aside. The report is written to
+``build/coverage/report.txt`` and an annotated copy of the sources to
+``build/coverage/annotated``. The target fails when the line or the branch
+figure of ``rtl/`` is below 90%, when a cover point was never hit, when a
+test fails, or when a database or a report section is missing.
+
+4.2 Exclusions
+--------------
+
+Only files under ``rtl/`` are counted. The exclusions of
+``dv/coverage/exclusions.tsv`` are given in the following table. No line or
+branch inside a counted file is excluded.
+
+======================= ======================================================
+Files                   Reason
+======================= ======================================================
+``rtl/*/pav_*_chk.sv``  bound assertion checkers, simulation only
+``rtl/lib/sram_models`` behavioural models of the SRAM macros, which the
+                        netlist holds as hard macros
+``dv/``                 testbenches, harnesses and reference models
+======================= ======================================================
+
+4.3 Cover points
+----------------
+
+Cover points are written as cover properties or covergroups in the bound
+checkers, for the unit test cases of section 2 that a line or branch does not
+show. They are listed in the following table. Every one must be hit.
+
+==================== =========================================================
+Checker              Cover points
+==================== =========================================================
+``pav_ctrl_chk``     job queue full, access refused, status queue full, job
+                     waiting for a status entry, abort, reset during a frame,
+                     access in the first cycle after reset, integer search
+                     waiting on the row above
+``pav_axi_chk``      16 reads outstanding, read beat while several IDs are
+                     reading, AR and W back-pressure, error, abort and reset
+                     with reads outstanding
+``pav_fifo_chk``     push into a full FIFO, push and pop while full, clear
+                     while filled
+``pav_clk_gate_chk`` reset with the gate closed
+``pav_intra_chk``    each picture edge class, each 16x16 mode, each chroma
+                     mode
+==================== =========================================================
+
+The cases of the window cache, integer and fractional search, mode decision,
+motion compensation, transform, deblocking and entropy coder tests have no
+cover points yet.
+
+4.4 Results
+-----------
+
+The figures of the last run of ``make coverage`` are given in the following
+table. It ran every test of ``make test``, merged 112 databases and passed. The
+transform unit is counted from its own test only, because the top level
+holds its stand-in.
+
+======== ======= ======= ======== ========= ======= =========
+Unit     Lines   Hit     Line %   Branches  Hit     Branch %
+======== ======= ======= ======== ========= ======= =========
+axi      48      48      100.0    54        51      94.4
+ctrl     235     234     99.6     54        53      98.1
+dbk      346     344     99.4     178       174     97.8
+ec       1165    1144    98.2     332       322     97.0
+fme      97      92      94.8     92        91      98.9
+ime      348     333     95.7     228       226     99.1
+intra    199     192     96.5     182       172     94.5
+lib      12      12      100.0    24        23      95.8
+mc       210     209     99.5     68        66      97.1
+md       230     226     98.3     140       140     100.0
+rc       2       2       100.0    8         8       100.0
+top      50      48      96.0     28        27      96.4
+tq       664     656     98.8     266       263     98.9
+wcache   313     313     100.0    234       230     98.3
+total    3919    3853    98.3     1888      1846    97.8
+======== ======= ======= ======== ========= ======= =========
+
+The total is 98.3% of lines and 97.8% of branches, against the 90% of the
+requirements, and all 31 cover points of section 4.3 were hit. Verilator
+places its line points on the statements of procedural blocks, so continuous
+assignments add no lines, while their conditional operators count as
+branches. The largest uncovered regions of each unit are listed in the
+report. The run took 77 minutes on a shared machine under load, most of it in
+compiling the coverage builds.
+
+5. Formal proofs
+================
+
+5.1 Proofs
+----------
+
+``make formal`` runs every SymbiYosys file of ``dv/formal`` with the yices
+solver, at small parameter sizes, for the properties that simulation misses
+most easily. The proof of a property set binds a property module into the
+design module. Its properties are immediate assertions or clocked assertions
+of one expression, as the proof flow takes them. The proofs are given in the
+following table.
+
+============= ================ ===================== ======================================
+Proof         Module           Sizes                 Properties
+============= ================ ===================== ======================================
+fifo          ``pav_fifo``     3 bits, depth 3 and 4 level and flags, empty after reset and
+                                                     clear, a chosen entry leaves after
+                                                     exactly the entries pushed before it
+                                                     and with its own data
+clk_gate      ``pav_clk_gate`` latch model           every clock edge in reset reaches the
+                                                     units, an edge passes exactly when the
+                                                     gate was open, no pulse outside the
+                                                     high phase of the clock
+ctrl_queues   ``pav_ctrl``     352 width, ±32 range, no overflow or underflow of either
+                               64-bit bus, queues of queue, status entries and reservations
+                               4 entries             within the queue, a job leaves the
+                                                     queue and its frame starts only with a
+                                                     status entry reserved, one job open at
+                                                     a time and closed by its own status
+                                                     entry
+axi_rd_route  ``pav_axi_rd``   16-bit data, 4        a routed beat goes to the client of
+                               clients, 16 slots     its ID with its data, at most 16
+                                                     bursts outstanding, grants onto free
+                                                     slots
+axi_rd_order  ``pav_axi_rd``   as above              a chosen burst is answered after the
+                                                     earlier bursts of its ID, its beats
+                                                     carry its address to the error report
+                                                     and reach the client unless an abort
+                                                     dropped it
+============= ================ ===================== ======================================
+
+The environment of each proof is assumed as follows. Reset is asserted in
+the first cycle. For the read routing, a beat arrives only for a burst of its
+ID that was issued and has not ended, and every beat is taken outside reset,
+as the engine does. The other inputs of the registers unit (APB, stage
+handshakes, error port, ring and rate control) are free in every cycle. The
+clock gate proof lets every input change in every solver step and samples
+them as the flip-flops behind the gate do.
+
+5.2 Simulation
+--------------
+
+Each proved property is also written as a concurrent assertion in a bound
+checker, which the unit tests, the top-level tests and the four-state runs
+read. The checkers are listed in the following table.
+
+================ ===================================== =======================
+Proof            Checker                               Runs in
+================ ===================================== =======================
+fifo             ``rtl/lib/pav_fifo_chk.sv``, against  test-lib, test-top
+                 a reference queue
+clk_gate         ``rtl/lib/pav_clk_gate_chk.sv``,      test-lib, test-top
+                 counting gated edges
+ctrl_queues      ``rtl/ctrl/pav_ctrl_chk.sv``          test-ctrl
+axi_rd_route,    ``rtl/axi/pav_axi_rd_chk.sv``, with   test-axi, test-top
+axi_rd_order     a queue of bursts per ID, and the
+                 limit in ``rtl/axi/pav_axi_chk.sv``
+================ ===================================== =======================
+
+5.3 Results
+-----------
+
+The results of the last run of ``make formal`` are given in the following
+table. An unbounded proof holds in every reachable state (k-induction, with
+the depth of its induction step). A bounded proof holds in every trace of up
+to the given number of cycles from reset and says nothing beyond it. The
+times are wall-clock times on a shared machine under load.
+
+================ ========= ======= ======== ========
+Proof            Kind      Depth   Result   Time (s)
+================ ========= ======= ======== ========
+fifo_depth3      unbounded 8       pass     3
+fifo_depth4      unbounded 8       pass     3
+clk_gate         unbounded 6       pass     2
+ctrl_queues      unbounded 4       pass     214
+axi_rd_route     bounded   18      pass     517
+axi_rd_order     bounded   10      pass     188
+================ ========= ======= ======== ========
+
+The whole target took 15 min 28 s. The read routing proofs are bounded,
+because the solver time grows steeply with depth (the step from 18 to 19
+cycles alone took over 5 minutes). They cover the first 18 and 10 cycles
+after reset only, and whether these depths reach a full slot table was not
+checked.
+

@@ -5,6 +5,8 @@
 # -----------------------------------------------------------------------------
 #
 # Usage: run.sh ID
+# MUTANT_TIMEOUT sets the wall-clock limit of the build and test in seconds
+# (1200 when unset) for a machine under load.
 # The row is killed when its test reports FAIL or a failed assertion, the
 # cycle watchdog included. A build error, a crash and a wall-clock time-out
 # are recorded but are no kill. Exits 0 for a killed or waived row.
@@ -17,6 +19,9 @@ id=$1
 work=$root/build/mutants
 copy=$work/$id
 mkdir -p "$work"
+
+# The copy compiles through the cache of this tree
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [ -n "$row" ] || { echo "FAIL mutant $id: no such row"; exit 1; }
@@ -48,7 +53,7 @@ then
   result=line-gone
 else
   log=$copy/run.log
-  timeout 1200 make -C "$copy" "$test" > "$log" 2>&1
+  timeout "${MUTANT_TIMEOUT:-1200}" make -C "$copy" "$test" > "$log" 2>&1
   code=$?
   if grep -q -E '^FAIL |Assertion failed|watchdog' "$log"; then
     result=killed
@@ -72,6 +77,16 @@ fi
 if [ -f "$waivers" ] && grep -q -P "^$id\t" "$waivers"; then
   echo "PASS mutant $id ($unit $class): $result, waived"
   exit 0
+fi
+proofs=$root/dv/mutants/proofs.tsv
+if [ -f "$proofs" ] && grep -q -P "^$id\t" "$proofs"; then
+  target=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$proofs")
+  if make -C "$root" "$target" > "$work/$id.proof.log" 2>&1; then
+    echo "PASS mutant $id ($unit $class): $result, proven equivalent by make $target"
+    exit 0
+  fi
+  echo "FAIL mutant $id ($unit $class): $result, and make $target did not pass"
+  exit 1
 fi
 known=$root/dv/mutants/known.tsv
 if [ -f "$known" ] && grep -q -P "^$id\t" "$known"; then

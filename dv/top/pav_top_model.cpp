@@ -6,8 +6,10 @@
 #include <vector>
 
 #include "pav_model.h"
+#include "pav_top_build.h"
 #include "pav_top_frames.h"
 #include "pav_top_harness.h"
+#include "pav_top_records.h"
 
 namespace pav_top {
 
@@ -33,7 +35,8 @@ long first_difference(const std::vector<uint8_t>& left, const std::vector<uint8_
 
 // The encoder's stream and reconstruction of every frame must equal the
 // model's bit for bit, with memory latency and back-pressure applied
-void test_model_match(TopHarness& harness) {
+void run_model_match(TopHarness& harness, unsigned qp_i, unsigned qp_p, unsigned width,
+                     unsigned height, unsigned frames) {
   harness.reset(pav_regs::kResetMinCycles);
   harness.mem().set_read_latency(0, 60);
   harness.mem().set_write_latency(0, 20);
@@ -41,19 +44,16 @@ void test_model_match(TopHarness& harness) {
   harness.mem().set_response_gaps(20, 20);
 
   FrameRunner runner(harness);
-  runner.width      = harness.options().width;
-  runner.height     = harness.options().height;
-  runner.src_stride = (runner.width + 63) / 64 * 64;
-  runner.pic_stride = (runner.coded_width() + 63) / 64 * 64;
+  runner.width       = width;
+  runner.height      = height;
+  runner.src_stride  = (runner.width + 63) / 64 * 64;
+  runner.pic_stride  = (runner.coded_width() + 63) / 64 * 64;
+  runner.qp_register = pav_regs::qp(qp_i, qp_p, 0, 51);
   runner.setup();
   enable_frames(harness);
-  runner.run(harness.options().frames);
+  runner.run(frames);
 
-  pav_model::BuildOptions build;
-  build.search_range_x = static_cast<int>(kSearchRangeX);
-  // The RTL searches intra 4x4 in S2, but mode decision does not choose I_NxN yet
-  build.intra4x4_search = false;
-  pav_model::Encoder      model(build);
+  pav_model::Encoder      model(top_build_options(static_cast<int>(kSearchRangeX)));
   pav_model::JobRegisters registers;
   registers.pic_size = pav_regs::pic_size(runner.width, runner.height);
   registers.coding   = runner.coding_value;
@@ -69,6 +69,7 @@ void test_model_match(TopHarness& harness) {
     pav_model::FrameResult expect = model.encode(job, source, index == 0 ? nullptr : &reference);
     reference                     = expect.recon;
     std::string name              = "frame " + std::to_string(index);
+    if (harness.verbose()) print_records(index, expect, static_cast<int>(runner.coded_width() / 16));
 
     long byte = first_difference(rtl.stream, expect.bytes);
     harness.check(byte < 0, name + ": stream differs from the model at byte " + std::to_string(byte) +
@@ -95,11 +96,23 @@ void test_model_match(TopHarness& harness) {
     harness.check(luma_differences == 0 && chroma_differences == 0,
                   name + ": reconstruction differs from the model in " +
                       std::to_string(luma_differences) + " luma and " +
-                      std::to_string(chroma_differences) + " chroma bytes");
+                      std::to_string(chroma_differences) + " chroma bytes, first in macroblock " +
+                      std::to_string(first_macroblock_difference(rtl.recon, expect.recon)));
   }
 }
 
+void test_model_match(TopHarness& harness) {
+  const HarnessOptions& options = harness.options();
+  run_model_match(harness, 26, 28, options.width, options.height, options.frames);
+}
+
+// Coarser quantization on a picture whose width is not a multiple of 16
+void test_model_match_qp30(TopHarness& harness) {
+  run_model_match(harness, 30, 30, 120, 64, 4);
+}
+
 TestRegistration model_match("model_match", "encode", test_model_match);
+TestRegistration model_match_qp30("model_match_qp30", "encode", test_model_match_qp30);
 
 }  // namespace
 

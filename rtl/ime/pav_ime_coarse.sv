@@ -21,6 +21,7 @@ module pav_ime_coarse
     input  logic                [  MB_X_W-1:0] mb_x,
     input  logic                [  MB_Y_W-1:0] mb_y,
     input  logic                               stop,
+    input  logic                               drop,
            pav_dec_rd_if.reader                dec,
     output logic                               busy,
     output logic                               done,
@@ -43,7 +44,10 @@ module pav_ime_coarse
   localparam int ROWS_PER_STEP = (COLUMNS <= 17) ? 2 : 1;
   localparam int STEPS_PER_ROW = DEC_BLOCK / ROWS_PER_STEP;
   localparam int STEPS = COARSE_ROWS * STEPS_PER_ROW;
-  localparam int SLOTS = DEC_BLOCK;
+  // Rows held ahead of the steps. Four would hold the rows of one step, and
+  // the rest cover the decimated port latency under bank contention.
+  localparam int SLOTS = 2 * DEC_BLOCK;
+  localparam int SLOT_W = $clog2(SLOTS);
 
   localparam int ROW_INDEX_W = $clog2(WINDOW_ROWS + 1);
   localparam int SEG_INDEX_W = (SEGMENTS > 1) ? $clog2(SEGMENTS) : 1;
@@ -195,9 +199,9 @@ module pav_ime_coarse
   logic                            request_fire;
   logic                            request_allowed;
 
-  // Row w reuses the slot of row w - 4, whose last use is step (w - 4, 0)
+  // Row w reuses the slot of row w - SLOTS, whose last use is step (w - SLOTS, 0)
   assign request_allowed = running && (int'(request_row) < WINDOW_ROWS) &&
-      (STEPS_PER_ROW * int'(request_row) <= int'(steps_done) + DEC_BLOCK * STEPS_PER_ROW - 1);
+      (STEPS_PER_ROW * int'(request_row) <= int'(steps_done) + SLOTS * STEPS_PER_ROW - 1);
   assign dec.req_valid = request_allowed;
   assign dec.req_x = base_x + WIN_COORD_W'(DEC_READ_BYTES * int'(request_segment));
   assign dec.req_y = base_y + signed'(WIN_COORD_W'(request_row));
@@ -244,7 +248,12 @@ module pav_ime_coarse
           end
         end
       end
-      outstanding <= outstanding + OUTSTANDING_W'(request_fire) - OUTSTANDING_W'(dec.resp_valid);
+      // Reads in flight are lost at an abort
+      if (drop) begin
+        outstanding <= '0;
+      end else begin
+        outstanding <= outstanding + OUTSTANDING_W'(request_fire) - OUTSTANDING_W'(dec.resp_valid);
+      end
     end
   end
 
@@ -253,7 +262,7 @@ module pav_ime_coarse
 
   always_ff @(posedge clk) begin
     if (dec.resp_valid && running) begin
-      row_slots[response_row[1:0]][int'(response_segment)*DEC_READ_W+:DEC_READ_W] <= dec.resp_data;
+      row_slots[response_row[SLOT_W-1:0]][int'(response_segment)*DEC_READ_W+:DEC_READ_W] <= dec.resp_data;
     end
   end
 
@@ -277,6 +286,8 @@ module pav_ime_coarse
       step_v     <= '0;
       step_j     <= '0;
       steps_done <= '0;
+    end else if (drop) begin
+      running <= 1'b0;
     end else if (start) begin
       running    <= 1'b1;
       step_v     <= '0;
@@ -310,9 +321,9 @@ module pav_ime_coarse
           for (int i = 0; i < DEC_BLOCK; i++) begin
             logic [PIXEL_W-1:0] window_sample;
             logic [PIXEL_W-1:0] source_sample;
-            logic [        1:0] slot;
+            logic [ SLOT_W-1:0] slot;
             logic [        1:0] source_index;
-            slot          = step_row[1:0] + 2'(unsigned'(r));
+            slot          = step_row[SLOT_W-1:0] + SLOT_W'(unsigned'(r));
             source_index  = 2'(unsigned'(ROWS_PER_STEP * int'(step_j) + r));
             window_sample = row_slots[slot][(column+i)*PIXEL_W+:PIXEL_W];
             source_sample = decimated_source[source_index][i];

@@ -129,6 +129,28 @@ module pav_intra_chk
                    (avail_left ||
                     (chroma_mode != CHROMA_HORIZONTAL && chroma_mode != CHROMA_PLANE)));
 
+  // ---------------------------------------------------------------------------
+  // Cover points of the unit test
+  // ---------------------------------------------------------------------------
+
+  // Picture edges
+  cover property (@(posedge clk) rst_n && write_searched && !avail_top && !avail_left);
+  cover property (@(posedge clk) rst_n && write_searched && !avail_top && avail_left);
+  cover property (@(posedge clk) rst_n && write_searched && avail_top && !avail_left);
+  cover property (@(posedge clk) rst_n && write_searched && avail_top && avail_left);
+
+  // Intra 16x16 modes
+  cover property (@(posedge clk) rst_n && write_searched && intra16_mode == I16_VERTICAL);
+  cover property (@(posedge clk) rst_n && write_searched && intra16_mode == I16_HORIZONTAL);
+  cover property (@(posedge clk) rst_n && write_searched && intra16_mode == I16_DC);
+  cover property (@(posedge clk) rst_n && write_searched && intra16_mode == I16_PLANE);
+
+  // Chroma modes
+  cover property (@(posedge clk) rst_n && write_searched && chroma_mode == CHROMA_DC);
+  cover property (@(posedge clk) rst_n && write_searched && chroma_mode == CHROMA_HORIZONTAL);
+  cover property (@(posedge clk) rst_n && write_searched && chroma_mode == CHROMA_VERTICAL);
+  cover property (@(posedge clk) rst_n && write_searched && chroma_mode == CHROMA_PLANE);
+
 endmodule
 
 bind pav_intra pav_intra_chk u_pav_intra_chk (
