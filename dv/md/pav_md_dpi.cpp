@@ -236,24 +236,31 @@ void md_model_skip(int mb_x, int mb_y, int left_x, int left_y, int *skip_x, int 
 // macroblock at the exact skip vector. type follows the enumeration MbType.
 void md_model_decide(int mb_x, int mb_y, int p_picture, int early_skip, int qp,
                      const int *fractional_x, const int *fractional_y, const int *type_costs,
-                     int intra16_satd, int *type, int *quadrant_x, int *quadrant_y, int *mvd_x,
+                     int intra16_satd, int intra4_cost, int *type, int *quadrant_x,
+                     int *quadrant_y, int *mvd_x,
                      int *mvd_y, int *predictor_x, int *predictor_y, int *skip_x, int *skip_y) {
   const long lambda = lambda_satd[qp];
   const Mv   skip   = p_picture ? exact_skip(mb_x, mb_y) : Mv{};
   MbType     chosen = MbType::I_16X16;
   Mv         vectors[4];
 
-  if (p_picture && early_skip) {
+  // Intra costs of the decision table, I_NxN after I_16x16
+  const long intra16 = 16L * intra16_satd + lambda * (p_picture ? 7 : 5);
+  const long intra4  = long(intra4_cost) + lambda * (p_picture ? 5 : 1);
+
+  if (!p_picture) {
+    chosen = intra4 < intra16 ? MbType::I_4X4 : MbType::I_16X16;
+  } else if (p_picture && early_skip) {
     chosen     = MbType::P_SKIP;
     vectors[0] = skip;
-  } else if (p_picture) {
-    const long   costs[5] = {type_costs[0] + lambda * 1, type_costs[1] + lambda * 3,
+  } else {
+    const long   costs[6] = {type_costs[0] + lambda * 1, type_costs[1] + lambda * 3,
                               type_costs[2] + lambda * 3, type_costs[3] + lambda * 7,
-                              16L * intra16_satd + lambda * 7};
-    const MbType types[5] = {MbType::P_16X16, MbType::P_16X8, MbType::P_8X16, MbType::P_8X8,
-                             MbType::I_16X16};
+                              intra16, intra4};
+    const MbType types[6] = {MbType::P_16X16, MbType::P_16X8, MbType::P_8X16, MbType::P_8X8,
+                             MbType::I_16X16, MbType::I_4X4};
     int          best     = 0;
-    for (int k = 1; k < 5; k++)
+    for (int k = 1; k < 6; k++)
       if (costs[k] < costs[best]) best = k;
     chosen = types[best];
     switch (chosen) {
@@ -275,7 +282,8 @@ void md_model_decide(int mb_x, int mb_y, int p_picture, int early_skip, int qp,
 
   Mv mvd[4];
   Mv mv[16];
-  if (chosen != MbType::I_16X16) partition_differences(mb_x, mb_y, chosen, vectors, mvd, mv);
+  const bool intra = chosen == MbType::I_16X16 || chosen == MbType::I_4X4;
+  if (!intra) partition_differences(mb_x, mb_y, chosen, vectors, mvd, mv);
   *type = int(chosen);
   for (int quadrant = 0; quadrant < 4; quadrant++) {
     const Mv &block     = mv[8 * (quadrant >> 1) + 2 * (quadrant & 1)];
@@ -284,8 +292,8 @@ void md_model_decide(int mb_x, int mb_y, int p_picture, int early_skip, int qp,
     mvd_x[quadrant]      = mvd[quadrant].x;
     mvd_y[quadrant]      = mvd[quadrant].y;
   }
-  *predictor_x = chosen == MbType::I_16X16 ? 0 : vectors[0].x - mvd[0].x;
-  *predictor_y = chosen == MbType::I_16X16 ? 0 : vectors[0].y - mvd[0].y;
+  *predictor_x = intra ? 0 : vectors[0].x - mvd[0].x;
+  *predictor_y = intra ? 0 : vectors[0].y - mvd[0].y;
   *skip_x      = skip.x;
   *skip_y      = skip.y;
 }
@@ -307,7 +315,8 @@ void md_picture_encode(int seed, int width, int height, int frames, int search_r
                        int ipcm_limit) {
   std::mt19937              generator{uint32_t(seed)};
   pav_model::BuildOptions   options;
-  options.search_range_x = search_range_x;
+  options.search_range_x  = search_range_x;
+  options.intra4x4_search = true;
   pav_model::Encoder        encoder(options);
   pav_model::JobConfig      job;
   job.width                 = width;
@@ -337,7 +346,8 @@ void md_picture_encode(int seed, int width, int height, int frames, int search_r
 // One macroblock record: 0 type, 1 early_skip, 2 skip x, 3 skip y, 4 rate QP,
 // 5 syntax bits, 6 intra16 mode, 7 intra16 SATD, 8 chroma mode, 9..17 integer x,
 // 18..26 integer y, 27..35 fractional x, 36..44 fractional y, 45..53 fractional
-// cost, 54..69 final x per 4x4 block, 70..85 final y, 86 P picture
+// cost, 54..69 final x per 4x4 block, 70..85 final y, 86 P picture, 87 J_I4,
+// 88..103 intra 4x4 search modes in raster order
 void md_picture_mb(int frame, int index, int *record) {
   const pav_model::FrameResult &result = sequence.frames[size_t(frame)];
   const pav_model::MbRecord    &mb     = result.macroblocks[size_t(index)];
@@ -362,6 +372,8 @@ void md_picture_mb(int frame, int index, int *record) {
     record[70 + block] = mb.mv_y[block];
   }
   record[86] = result.type == pav_model::FrameType::P;
+  record[87] = int(mb.intra4_cost);
+  for (int block = 0; block < 16; block++) record[88 + block] = mb.intra4_modes[block];
 }
 
 // SADs of the real inter prediction at a vector, as the transform reports them

@@ -26,7 +26,7 @@ module pav_md_tb;
   localparam int SEQUENCE_FRAMES = 3;
 
   // Fields of a model macroblock record
-  localparam int RECORD_FIELDS = 87;
+  localparam int RECORD_FIELDS = 104;
   localparam int REC_TYPE = 0;
   localparam int REC_EARLY_SKIP = 1;
   localparam int REC_SKIP_X = 2;
@@ -44,6 +44,8 @@ module pav_md_tb;
   localparam int REC_FINAL_X = 54;
   localparam int REC_FINAL_Y = 70;
   localparam int REC_P_PICTURE = 86;
+  localparam int REC_INTRA4_COST = 87;
+  localparam int REC_INTRA4_MODES = 88;
 
   // ---------------------------------------------------------------------------
   // Reference model
@@ -80,6 +82,7 @@ module pav_md_tb;
     input int fractional_y[9],
     input int type_costs[4],
     input int intra16_satd,
+    input int intra4_cost,
     output int mb_type,
     output int quadrant_x[4],
     output int quadrant_y[4],
@@ -348,6 +351,7 @@ module pav_md_tb;
       int            fractional_y  [9];
       int            type_costs    [4];
       int            intra16_satd;
+      int            intra4_cost;
       int            expected_type;
       int            quadrant_x    [4];
       int            quadrant_y    [4];
@@ -394,19 +398,27 @@ module pav_md_tb;
         type_costs[kind] = base + $urandom_range(0, 12000);
       end
       intra16_satd = (base + $urandom_range(0, 12000)) / 16;
+      intra4_cost = base + $urandom_range(0, 12000);
       case ($urandom_range(
-          0, 5
+          0, 8
       ))
         0: type_costs[1] = type_costs[0] - 2 * lambda;
         1: type_costs[3] = type_costs[2] - 4 * lambda;
         2: intra16_satd = (type_costs[0] - 6 * lambda) / 16;
         3: type_costs[2] = type_costs[1];
+        4: intra4_cost = 16 * intra16_satd + (p_picture ? 2 : 4) * lambda;
+        5: intra4_cost = type_costs[0] - 4 * lambda;
+        6: intra4_cost = 16 * intra16_satd + (p_picture ? 2 : 4) * lambda - 1;
         default: ;
       endcase
+      if (intra4_cost < 0) intra4_cost = 0;
       intra              = '0;
       intra.intra16_mode = intra16_mode_e'($urandom_range(0, 3));
       intra.chroma_mode  = chroma_mode_e'($urandom_range(0, 3));
       intra.chroma_cost  = COST_W'($urandom());
+      for (int block = 0; block < BLOCKS_4X4; block++) begin
+        intra.intra4_modes[block] = 4'($urandom_range(0, 8));
+      end
 
       // Or the results of the coded picture
       if (picture_mode) begin
@@ -423,6 +435,10 @@ module pav_md_tb;
         intra16_satd = records[n][REC_INTRA16_SATD];
         intra.intra16_mode = intra16_mode_e'(records[n][REC_INTRA16_MODE]);
         intra.chroma_mode = chroma_mode_e'(records[n][REC_CHROMA_MODE]);
+        intra4_cost = records[n][REC_INTRA4_COST];
+        for (int block = 0; block < BLOCKS_4X4; block++) begin
+          intra.intra4_modes[block] = 4'(records[n][REC_INTRA4_MODES+block]);
+        end
         for (int kind = 0; kind < PART_TYPES; kind++) begin
           if (type_costs[kind] >= (1 << COST_W)) begin
             fail($sformatf("macroblock %0d cost %0d exceeds the hand-off field", n, type_costs[kind]
@@ -434,13 +450,14 @@ module pav_md_tb;
         fme.costs[kind] = COST_W'(type_costs[kind]);
       end
       intra.intra16_cost = COST_W'(intra16_satd);
+      intra.intra4_cost  = COST_W'(intra4_cost);
       ime_out.entry[n%2] = ime_results[n];
       s2_out.fme[n%2]    = fme;
       s2_out.intra[n%2]  = intra;
 
       md_model_decide(column, row, int'(p_picture), int'(ime_results[n].early_skip),
                       int'(ime_results[n].qp), fractional_x, fractional_y, type_costs, intra16_satd,
-                      expected_type, quadrant_x, quadrant_y, mvd_x, mvd_y, predictor_x, predictor_y,
+                      intra4_cost, expected_type, quadrant_x, quadrant_y, mvd_x, mvd_y, predictor_x, predictor_y,
                       skip_x, skip_y);
 
       stage.start = 1'b1;
@@ -512,9 +529,13 @@ module pav_md_tb;
                ));
         end
       end
-      if (seen.qp != ime_results[n].qp || seen.intra != (expected_type == int'(MB_I_16X16)) ||
+      if (seen.qp != ime_results[n].qp || seen.intra != (expected_type == int'(MB_I_16X16) ||
+                                                         expected_type == int'(MB_I_4X4)) ||
           seen.intra16_mode != intra.intra16_mode || seen.chroma_mode != intra.chroma_mode) begin
         fail($sformatf("macroblock %0d QP, intra flag or modes", n));
+      end
+      if (seen.intra4_modes != ((expected_type == int'(MB_I_4X4)) ? intra.intra4_modes : '0)) begin
+        fail($sformatf("macroblock %0d intra 4x4 modes", n));
       end
 
       // Consumers and reports, the length possibly ahead of MC
@@ -635,7 +656,8 @@ module pav_md_tb;
       end
       if (waited >= WAIT_LIMIT) fail($sformatf("no stage done for macroblock %0d", n));
 
-      final_intra = (settled_type == int'(MB_I_16X16)) || (settled_type == int'(MB_I_PCM));
+      final_intra = (settled_type == int'(MB_I_16X16)) || (settled_type == int'(MB_I_4X4)) ||
+          (settled_type == int'(MB_I_PCM));
       if (picture_mode) begin
         if (settled_type != records[n][REC_TYPE]) begin
           fail($sformatf(
@@ -856,10 +878,11 @@ module pav_md_tb;
 
     // Every final type and fallback must have occurred
     for (int kind = 0; kind < TYPES; kind++) begin
-      if (kind != int'(MB_I_4X4) && type_count[kind] == 0) begin
+      if (type_count[kind] == 0) begin
         fail($sformatf("macroblock type %0d never settled", kind));
       end
     end
+    if (model_type_count[int'(MB_I_4X4)] == 0) fail("no I_NxN macroblock in the coded pictures");
     if (sad_fallbacks == 0 || pcm_fallbacks == 0 || zero_skips == 0 || aborts == 0) begin
       fail("a fallback or an abort never occurred");
     end

@@ -186,6 +186,8 @@ module pav_md
       .intra16_mode         (s2_out.intra[slot].intra16_mode),
       .intra16_cost         (s2_out.intra[slot].intra16_cost),
       .chroma_mode          (s2_out.intra[slot].chroma_mode),
+      .intra4_modes         (s2_out.intra[slot].intra4_modes),
+      .intra4_cost          (s2_out.intra[slot].intra4_cost),
       .nbr_req              (decide_nbr_req),
       .nbr_col              (decide_nbr_col),
       .nbr_resp             (decide_nbr_resp),

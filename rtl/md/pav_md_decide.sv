@@ -49,6 +49,8 @@ module pav_md_decide
     input  intra16_mode_e              intra16_mode,
     input  logic          [COST_W-1:0] intra16_cost,
     input  chroma_mode_e               chroma_mode,
+    input  logic          [BLOCKS_4X4-1:0][3:0] intra4_modes,
+    input  logic          [COST_W-1:0] intra4_cost,
     // Line buffer
     output logic                       nbr_req,
     output logic          [MB_X_W-1:0] nbr_col,
@@ -121,6 +123,7 @@ module pav_md_decide
   logic cost_done;
   logic cost_busy;
   logic intra_wins;
+  logic intra4_wins;
   logic [1:0] best_inter;
 
   pav_md_cost u_cost (
@@ -128,12 +131,15 @@ module pav_md_decide
       .rst_n       (rst_n),
       .abort_frame (abort_frame),
       .start       (stage_start && (state == S_IDLE)),
+      .p_picture   (p_picture),
       .qp          (qp),
       .type_costs  (fme_entry.costs),
       .intra16_cost(intra16_cost),
+      .intra4_cost (intra4_cost),
       .done        (cost_done),
       .busy        (cost_busy),
       .intra_wins  (intra_wins),
+      .intra4_wins (intra4_wins),
       .best_inter  (best_inter)
   );
 
@@ -215,14 +221,14 @@ module pav_md_decide
     end else if (state == S_CHOOSE) begin
       part_vectors <= '0;
       if (!p_picture) begin
-        mb_type    <= MB_I_16X16;
+        mb_type    <= intra4_wins ? MB_I_4X4 : MB_I_16X16;
         part_count <= '0;
       end else if (early_skip) begin
         mb_type         <= MB_P_SKIP;
         part_count      <= PART_COUNT_W'(1);
         part_vectors[0] <= skip_vector;
       end else if (intra_wins) begin
-        mb_type    <= MB_I_16X16;
+        mb_type    <= intra4_wins ? MB_I_4X4 : MB_I_16X16;
         part_count <= '0;
       end else begin
         case (best_inter)
@@ -524,8 +530,11 @@ module pav_md_decide
     formed.intra16_mode = intra16_mode;
     formed.chroma_mode  = chroma_mode;
     formed.qp           = qp;
-    formed.intra        = (mb_type == MB_I_16X16);
-    if (mb_type != MB_I_16X16) begin
+    formed.intra        = (mb_type == MB_I_16X16) || (mb_type == MB_I_4X4);
+    if (mb_type == MB_I_4X4) begin
+      formed.intra4_modes = intra4_modes;
+    end
+    if (!formed.intra) begin
       formed.vectors = quadrants;
     end
   end
