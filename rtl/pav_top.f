@@ -7,7 +7,6 @@
 -f rtl/pav_intra.f
 -f rtl/pav_md.f
 -f rtl/pav_mc.f
-rtl/top/pav_top_modes_dc.sv
 -f rtl/pav_dbk.f
 -f rtl/pav_ec.f
 -f rtl/pav_tq.f

@@ -13,6 +13,8 @@ rtl/tq/pav_tq_line.sv
 rtl/tq/pav_tq_block_bits.sv
 rtl/tq/pav_tq_length.sv
 rtl/tq/pav_tq_intra.sv
+rtl/tq/pav_tq_intra4.sv
+rtl/tq/pav_tq_modes.sv
 rtl/tq/pav_tq_record.sv
 rtl/tq/pav_tq.sv
 rtl/tq/pav_tq_chk.sv

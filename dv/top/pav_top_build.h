@@ -9,14 +9,13 @@
 
 namespace pav_top {
 
-// The design has the full form of the fractional search and no intra 4x4
-// decision yet, so the model is built the same way. The intra 4x4 option goes
-// to true here, and only here, when the design gains it.
+// The design has the full form of the fractional search and the intra 4x4
+// search with I_NxN coding, so the model is built the same way.
 inline pav_model::BuildOptions top_build_options(int search_range_x) {
   pav_model::BuildOptions options;
   options.search_range_x         = search_range_x;
   options.full_fractional_search = true;
-  options.intra4x4_search        = false;
+  options.intra4x4_search        = true;
   return options;
 }
 

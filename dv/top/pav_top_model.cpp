@@ -63,6 +63,7 @@ void run_model_match(TopHarness& harness, unsigned qp_i, unsigned qp_p, unsigned
   pav_model::JobConfig job = pav_model::decode_job(registers);
 
   pav_model::Picture reference;
+  size_t             intra4_macroblocks = 0;
   for (size_t index = 0; index < runner.results.size(); ++index) {
     const RtlFrame&        rtl    = runner.results[index];
     pav_model::Picture     source = to_picture(runner.sources[index]);
@@ -70,6 +71,8 @@ void run_model_match(TopHarness& harness, unsigned qp_i, unsigned qp_p, unsigned
     reference                     = expect.recon;
     std::string name              = "frame " + std::to_string(index);
     if (harness.verbose()) print_records(index, expect, static_cast<int>(runner.coded_width() / 16));
+    for (const pav_model::MbRecord& record : expect.macroblocks)
+      intra4_macroblocks += record.type == pav_model::MbType::I_4X4;
 
     long byte = first_difference(rtl.stream, expect.bytes);
     harness.check(byte < 0, name + ": stream differs from the model at byte " + std::to_string(byte) +
@@ -99,6 +102,7 @@ void run_model_match(TopHarness& harness, unsigned qp_i, unsigned qp_p, unsigned
                       std::to_string(chroma_differences) + " chroma bytes, first in macroblock " +
                       std::to_string(first_macroblock_difference(rtl.recon, expect.recon)));
   }
+  harness.check(intra4_macroblocks > 0, "no I_NxN macroblock among the model's decisions");
 }
 
 void test_model_match(TopHarness& harness) {

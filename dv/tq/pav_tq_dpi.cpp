@@ -26,7 +26,7 @@ constexpr int kWordCrDc      = 18;
 constexpr int kWordCbAc      = 19;
 constexpr int kWordCrAc      = 23;
 
-enum MbKind { kInter = 0, kIntra16 = 1, kPcm = 2, kSkip = 3 };
+enum MbKind { kInter = 0, kIntra16 = 1, kPcm = 2, kSkip = 3, kIntra4 = 4 };
 
 int coding_index(int block_x, int block_y) {
   return 8 * (block_y >> 1) + 4 * (block_x >> 1) + 2 * (block_y & 1) + (block_x & 1);
@@ -106,6 +106,7 @@ constexpr int kMaxMbs = 128;
 struct Counts {
   uint8_t luma[16];       // raster order
   uint8_t chroma[2][4];
+  uint8_t modes[16] = {2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2};  // raster, DC unless I_NxN
 };
 
 Counts picture_counts[kMaxMbs][kMaxMbs];
@@ -116,9 +117,21 @@ const uint8_t cbp_of_code_inter[48] = {0,  16, 1,  2,  4,  8,  32, 3,  5,  10, 1
                                        33, 34, 36, 40, 39, 43, 45, 46, 17, 18, 20, 24,
                                        19, 21, 26, 28, 23, 27, 29, 30, 22, 25, 38, 41};
 
+// coded_block_pattern of each codeNum, intra column of table 9-4
+const uint8_t cbp_of_code_intra[48] = {47, 31, 15, 0,  23, 27, 29, 30, 7,  11, 13, 14,
+                                       39, 43, 45, 46, 16, 3,  5,  10, 12, 19, 21, 26,
+                                       28, 35, 37, 42, 44, 1,  2,  4,  8,  17, 18, 20,
+                                       24, 6,  9,  22, 25, 32, 33, 34, 36, 40, 38, 41};
+
 uint32_t inter_cbp_code(int cbp) {
   for (uint32_t code = 0; code < 48; code++)
     if (cbp_of_code_inter[code] == cbp) return code;
+  return 0;
+}
+
+uint32_t intra_cbp_code(int cbp) {
+  for (uint32_t code = 0; code < 48; code++)
+    if (cbp_of_code_intra[code] == cbp) return code;
   return 0;
 }
 
@@ -150,6 +163,24 @@ void own_counts(int kind, int cbp_luma, int cbp_chroma, const int32_t *words, Co
     }
   }
   if (kind == kSkip) counts = Counts{};
+}
+
+// predIntra4x4PredMode of clause 8.3.1.1 for each block in coding order, with
+// the final modes of the left and top macroblocks
+void predicted_modes(int mb_x, int mb_y, const int *modes, int predicted[16]) {
+  for (int index = 0; index < 16; index++) {
+    const int block_x = 2 * ((index >> 2) & 1) + (index & 1);
+    const int block_y = 2 * (index >> 3) + ((index >> 1) & 1);
+    if ((block_x == 0 && mb_x == 0) || (block_y == 0 && mb_y == 0)) {
+      predicted[index] = 2;
+      continue;
+    }
+    const int mode_a = block_x > 0 ? modes[4 * block_y + block_x - 1]
+                                   : picture_counts[mb_y][mb_x - 1].modes[4 * block_y + 3];
+    const int mode_b = block_y > 0 ? modes[4 * (block_y - 1) + block_x]
+                                   : picture_counts[mb_y - 1][mb_x].modes[12 + block_x];
+    predicted[index] = mode_a < mode_b ? mode_a : mode_b;
+  }
 }
 
 void patterns(int kind, const int32_t *words, int &cbp_luma, int &cbp_chroma) {
@@ -202,13 +233,14 @@ void tq_ref_mb(int kind, int qp, int chroma_offset, int clip, const uint8_t *sou
     return;
   }
 
-  const bool intra = (kind == kIntra16);
+  const bool intra = (kind == kIntra16) || (kind == kIntra4);
   const bool cavlc = (clip != 0);
   int32_t   *words = reinterpret_cast<int32_t *>(levels);
 
-  // Luma
+  // Luma, intra 4x4 blocks come from tq_ref_intra4_luma
   Plane luma{source, prediction, recon, 16};
-  if (intra) {
+  if (kind == kIntra4) {
+  } else if (intra) {
     int32_t dc_coef[16];
     int32_t ac_level[16][16];
     for (int block = 0; block < 16; block++) {
@@ -261,6 +293,92 @@ void tq_ref_mb(int kind, int qp, int chroma_offset, int clip, const uint8_t *sou
   }
 }
 
+// Intra 4x4 luma of one macroblock in its closed loop, block by block in
+// coding order, each predicted from the reconstruction of the blocks before.
+// neighbours: top 16, top-right 4, left 16, then the top-left sample. Fills
+// the luma reconstruction and the luma words of recon and levels.
+void tq_ref_intra4_luma(int qp, int clip, const int *modes, int avail_top, int avail_left,
+                        int avail_top_right, const uint8_t *neighbours, const uint8_t *source,
+                        uint8_t *recon, int *levels) {
+  const uint8_t *top      = neighbours;
+  const uint8_t *left     = neighbours + 20;
+  const uint8_t  top_left = neighbours[36];
+  int32_t       *words    = reinterpret_cast<int32_t *>(levels);
+
+  auto done = [](int x, int y, int index) {
+    return coding_index(x >> 2, y >> 2) < index;
+  };
+  auto sample = [&](int x, int y) -> uint8_t {
+    if (y < 0 && x < 0) return top_left;
+    if (y < 0) return top[x];
+    if (x < 0) return left[y];
+    return recon[16 * y + x];
+  };
+  auto available = [&](int x, int y, int index) -> bool {
+    if (y < 0 && x < 0) return avail_top && avail_left;
+    if (y < 0) return x > 15 ? avail_top_right != 0 : avail_top != 0;
+    if (x < 0) return avail_left != 0;
+    if (x > 15) return false;
+    return done(x, y, index);
+  };
+
+  for (int index = 0; index < 16; index++) {
+    const int block_x = 2 * ((index >> 2) & 1) + (index & 1);
+    const int block_y = 2 * (index >> 3) + ((index >> 1) & 1);
+    const int x0      = 4 * block_x;
+    const int y0      = 4 * block_y;
+    const bool has_left      = available(x0 - 1, y0, index);
+    const bool has_top       = available(x0, y0 - 1, index);
+    const bool has_top_right = available(x0 + 4, y0 - 1, index);
+    const bool has_top_left  = available(x0 - 1, y0 - 1, index);
+    uint8_t    edge_top[8]   = {};
+    uint8_t    edge_left[4]  = {};
+    uint8_t    corner        = 0;
+    for (int k = 0; k < 4; k++) {
+      if (has_top) edge_top[k] = sample(x0 + k, y0 - 1);
+      if (has_top_right) edge_top[4 + k] = sample(x0 + 4 + k, y0 - 1);
+      if (has_left) edge_left[k] = sample(x0 - 1, y0 + k);
+    }
+    if (has_top_left) corner = sample(x0 - 1, y0 - 1);
+
+    uint8_t pred[16];
+    predict_intra4x4(modes[4 * block_y + block_x], edge_top, edge_left, corner, has_left, has_top,
+                     has_top_right, has_top_left, pred);
+    int32_t residual[16];
+    int32_t coef[16];
+    int32_t level[16];
+    int32_t scaled[16];
+    int32_t inverse[16];
+    for (int k = 0; k < 16; k++)
+      residual[k] = int32_t(source[16 * (y0 + (k >> 2)) + x0 + (k & 3)]) - int32_t(pred[k]);
+    forward_core_4x4(residual, coef);
+    for (int k = 0; k < 16; k++) level[k] = finish_level(quantize_ac(coef[k], qp, k, true), clip != 0);
+    dequant_4x4(level, qp, false, scaled);
+    inverse_core_4x4(scaled, inverse);
+    for (int k = 0; k < 16; k++)
+      recon[16 * (y0 + (k >> 2)) + x0 + (k & 3)] = clip_pixel(int(pred[k]) + inverse[k]);
+    const int word = kWordLumaAc + index;
+    for (int scan = 0; scan < 16; scan++) words[word * kWordLevels + scan] = level[zigzag_4x4[scan]];
+  }
+}
+
+// prev_intra4x4_pred_mode_flag and rem_intra4x4_pred_mode of each block in
+// coding order, from the final neighbours; returns their length in bits
+int tq_ref_intra4_syntax(int mb_x, int mb_y, const int *modes, int *flags, int *remaining) {
+  int predicted[16];
+  int bits = 0;
+  predicted_modes(mb_x, mb_y, modes, predicted);
+  for (int index = 0; index < 16; index++) {
+    const int block_x = 2 * ((index >> 2) & 1) + (index & 1);
+    const int block_y = 2 * (index >> 3) + ((index >> 1) & 1);
+    const int mode    = modes[4 * block_y + block_x];
+    flags[index]      = mode == predicted[index];
+    remaining[index]  = flags[index] ? 0 : (mode < predicted[index] ? mode : mode - 1);
+    bits += flags[index] ? 1 : 4;
+  }
+  return bits;
+}
+
 // Forget the neighbour counts at the start of a picture.
 void tq_ref_picture_start() {
   for (auto &row : picture_counts)
@@ -272,7 +390,7 @@ void tq_ref_picture_start() {
 // A P_L0_16x16 at the exact skip vector without coded levels has length 0.
 int tq_ref_length(int kind, int mb_type, int p_slice, int skip_run, int skip_allowed, int mb_x,
                   int mb_y, int intra16_mode, int chroma_mode, int qp_delta_present, int qp_delta,
-                  const int *mvds, const int *levels) {
+                  const int *mvds, const int *modes, const int *levels) {
   const int32_t *words   = reinterpret_cast<const int32_t *>(levels);
   const bool     intra16 = (kind == kIntra16);
   int            cbp_luma;
@@ -290,6 +408,17 @@ int tq_ref_length(int kind, int mb_type, int p_slice, int skip_run, int skip_all
     const uint32_t type = uint32_t(1 + intra16_mode + 4 * cbp_chroma + (cbp_luma ? 12 : 0));
     bw.ue(p_slice ? type + 5 : type);
     bw.ue(uint32_t(chroma_mode));
+  } else if (kind == kIntra4) {
+    int flags[16];
+    int remaining[16];
+    bw.ue(p_slice ? 5 : 0);
+    tq_ref_intra4_syntax(mb_x, mb_y, modes, flags, remaining);
+    for (int index = 0; index < 16; index++) {
+      bw.u(1, uint32_t(flags[index]));
+      if (!flags[index]) bw.u(3, uint32_t(remaining[index]));
+    }
+    bw.ue(uint32_t(chroma_mode));
+    bw.ue(intra_cbp_code(cbp_luma | (cbp_chroma << 4)));
   } else {
     bw.ue(uint32_t(mb_type - 1));
     if (mb_type == 4)
@@ -353,12 +482,14 @@ int tq_ref_length(int kind, int mb_type, int p_slice, int skip_run, int skip_all
 
 // Record the final neighbour counts of a macroblock: kind is its final coding
 // (P_Skip, I_PCM or the coded kind with its levels).
-void tq_ref_commit(int kind, int mb_x, int mb_y, const int *levels) {
+void tq_ref_commit(int kind, int mb_x, int mb_y, const int *modes, const int *levels) {
   const int32_t *words = reinterpret_cast<const int32_t *>(levels);
   int            cbp_luma;
   int            cbp_chroma;
   patterns(kind, words, cbp_luma, cbp_chroma);
-  own_counts(kind, cbp_luma, cbp_chroma, words, picture_counts[mb_y][mb_x]);
+  Counts &counts = picture_counts[mb_y][mb_x];
+  own_counts(kind, cbp_luma, cbp_chroma, words, counts);
+  for (int k = 0; k < 16; k++) counts.modes[k] = uint8_t(kind == kIntra4 ? modes[k] : 2);
 }
 
 }  // extern "C"

@@ -27,8 +27,11 @@ module pav_tq_tb;
     KIND_INTER   = 0,
     KIND_INTRA16 = 1,
     KIND_PCM     = 2,
-    KIND_SKIP    = 3
+    KIND_SKIP    = 3,
+    KIND_INTRA4  = 4
   } kind_e;
+
+  localparam int KINDS = 5;
 
   // ---------------------------------------------------------------------------
   // Reference model kernels
@@ -57,6 +60,7 @@ module pav_tq_tb;
     input int qp_delta_present,
     input int qp_delta,
     input int mvds[8],
+    input int modes[16],
     input int levels[WORDS*16]
   );
 
@@ -64,7 +68,29 @@ module pav_tq_tb;
     input int kind,
     input int mb_x,
     input int mb_y,
+    input int modes[16],
     input int levels[WORDS*16]
+  );
+
+  import "DPI-C" function void tq_ref_intra4_luma(
+    input int qp,
+    input int clip,
+    input int modes[16],
+    input int avail_top,
+    input int avail_left,
+    input int avail_top_right,
+    input byte unsigned neighbours[37],
+    input byte unsigned source[SAMPLES],
+    inout byte unsigned recon[SAMPLES],
+    inout int levels[WORDS*16]
+  );
+
+  import "DPI-C" function int tq_ref_intra4_syntax(
+    input int mb_x,
+    input int mb_y,
+    input int modes[16],
+    output int flags[16],
+    output int remaining[16]
   );
 
   import "DPI-C" function void tq_ref_mb(
@@ -98,6 +124,7 @@ module pav_tq_tb;
   pav_line_rd_if line ();
   pav_recon_if recon ();
   pav_syntax_if syntax ();
+  pav_mode_rd_if top_modes ();
 
   pav_tq #(
       .MAX_WIDTH(MAX_WIDTH)
@@ -110,6 +137,7 @@ module pav_tq_tb;
       .decision(decision),
       .pred    (pred),
       .line    (line),
+      .top_modes(top_modes),
       .recon   (recon),
       .syntax  (syntax)
   );
@@ -205,7 +233,7 @@ module pav_tq_tb;
   int                             got_row_count   [MB_ROWS];
   logic       [SYNTAX_WORD_W-1:0] got_words       [  WORDS];
   int                             got_word_count  [  WORDS];
-  // Vector differences and intra 4x4 fields belong to mode decision
+  // Vector differences belong to mode decision
   /* verilator lint_off UNUSEDSIGNAL */
   mb_syntax_t                     got_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -294,6 +322,38 @@ module pav_tq_tb;
       if (!(line.req_valid && !line.req_ready)) begin
         line.req_valid <= ($urandom_range(0, 3) == 0);
         line.req_mb_x  <= MB_X_W'($urandom_range(0, PIC_MBS_X - 1));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Top-row modes reader of the intra search, checked between macroblocks
+  // ---------------------------------------------------------------------------
+  logic [3:0][3:0] modes_model[PIC_MBS_X];
+  bit              modes_known[PIC_MBS_X];
+  bit              modes_check_q;
+  int              modes_x_q;
+  int              modes_reads_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      top_modes.req_valid <= 1'b0;
+      modes_check_q       <= 1'b0;
+    end else begin
+      modes_check_q <= 1'b0;
+      if (top_modes.req_valid && top_modes.req_ready) begin
+        modes_check_q <= !stage.busy && !stage.start && modes_known[int'(top_modes.req_mb_x)];
+        modes_x_q     <= int'(top_modes.req_mb_x);
+      end
+      if (modes_check_q) begin
+        modes_reads_checked <= modes_reads_checked + 1;
+        if (!top_modes.resp_valid) fail("top-row modes response missing");
+        if (top_modes.resp_modes !== modes_model[modes_x_q])
+          fail($sformatf("top-row modes of column %0d", modes_x_q));
+      end
+      if (!(top_modes.req_valid && !top_modes.req_ready)) begin
+        top_modes.req_valid <= ($urandom_range(0, 3) == 0);
+        top_modes.req_mb_x  <= MB_X_W'($urandom_range(0, PIC_MBS_X - 1));
       end
     end
   end
@@ -391,8 +451,12 @@ module pav_tq_tb;
   int recodes_qp0;
   int max_recode;
   int mb_index;
-  int max_cycles         [4];
-  int mb_count           [4];
+  int max_cycles         [KINDS];
+  int mb_count           [KINDS];
+  int qp_seen_intra4     [2] [52];
+  int modes4_seen        [9];
+  int top_right_missing  [2];
+  int pred_flag_seen     [2];
   int qp_seen_intra      [2] [52];
   int qp_seen_inter      [2] [52];
   int modes_seen         [4] [ 4] [4];
@@ -401,7 +465,7 @@ module pav_tq_tb;
   bit interrupt_by_reset;
   int clipped_levels;
   int large_levels;
-  int kind_qp_counter    [4] [ 2];
+  int kind_qp_counter    [KINDS] [ 2];
 
   task automatic run_mb(input int mb_x, input int mb_y, input kind_e kind_in, input int qp,
                         input int chroma_offset, input bit cavlc, input int abort_after);
@@ -432,13 +496,18 @@ module pav_tq_tb;
     bit                 coded;
     kind_e              coded_kind;
     kind_e              final_kind;
+    int                 modes4         [      16];
+    byte unsigned       luma_edge      [      37];
+    bit                 avail_top_right;
 
     kind       = kind_in;
     recoded    = 1'b0;
     coded      = 1'b0;
     avail_top  = (mb_y > 0);
     avail_left = (mb_x > 0);
+    avail_top_right = avail_top && (mb_x < PIC_MBS_X - 1);
     slot       = 3'(mb_index % SRC_SLOTS);
+    for (int k = 0; k < 16; k++) modes4[k] = 2;
 
     // Source and prediction
     make_source(source, $urandom_range(0, 3));
@@ -446,16 +515,20 @@ module pav_tq_tb;
 
     intra16_mode = 2;
     chroma_mode  = 0;
-    if (kind == KIND_INTRA16) begin
-      do
-      intra16_mode = $urandom_range(0, 3);
-      while ((intra16_mode == 0 && !avail_top) || (intra16_mode == 1 && !avail_left) ||
-             (intra16_mode == 3 && !(avail_top && avail_left)));
+    if (kind == KIND_INTRA16 || kind == KIND_INTRA4) begin
+      if (kind == KIND_INTRA16) begin
+        do
+        intra16_mode = $urandom_range(0, 3);
+        while ((intra16_mode == 0 && !avail_top) || (intra16_mode == 1 && !avail_left) ||
+               (intra16_mode == 3 && !(avail_top && avail_left)));
+      end else begin
+        choose_modes4(avail_top, avail_left, avail_top_right, modes4);
+      end
       do
       chroma_mode = $urandom_range(0, 3);
       while ((chroma_mode == 2 && !avail_top) || (chroma_mode == 1 && !avail_left) ||
              (chroma_mode == 3 && !(avail_top && avail_left)));
-      modes_seen[intra16_mode][chroma_mode][{avail_top, avail_left}]++;
+      if (kind == KIND_INTRA16) modes_seen[intra16_mode][chroma_mode][{avail_top, avail_left}]++;
       for (int k = 0; k < 67; k++) neighbours[k] = byte'($urandom_range(0, 255));
       if (avail_top) begin
         for (int k = 0; k < 16; k++) neighbours[k] = pic_luma[16*mb_y-1][16*mb_x+k];
@@ -474,6 +547,15 @@ module pav_tq_tb;
       end
       tq_ref_intra_pred(intra16_mode, chroma_mode, int'(avail_top), int'(avail_left), neighbours,
                         prediction);
+      for (int k = 0; k < 37; k++) luma_edge[k] = byte'($urandom_range(0, 255));
+      for (int k = 0; k < 16; k++) begin
+        if (avail_top) luma_edge[k] = neighbours[k];
+        if (avail_left) luma_edge[20+k] = neighbours[32+k];
+      end
+      for (int k = 0; k < 4; k++) begin
+        if (avail_top_right) luma_edge[16+k] = pic_luma[16*mb_y-1][16*mb_x+16+k];
+      end
+      if (avail_top && avail_left) luma_edge[36] = neighbours[64];
     end else begin
       make_inter_prediction(source, prediction, $urandom_range(0, 3));
     end
@@ -484,17 +566,19 @@ module pav_tq_tb;
     decided.qp           = QP_W'(qp);
     decided.intra16_mode = intra16_mode_e'(intra16_mode);
     decided.chroma_mode  = chroma_mode_e'(chroma_mode);
+    for (int k = 0; k < 16; k++) decided.intra4_modes[k] = 4'(modes4[k]);
     for (int quadrant = 0; quadrant < 4; quadrant++) begin
       decided.vectors[quadrant].x = MV_W'($urandom_range(0, 255) - 128);
       decided.vectors[quadrant].y = MV_W'($urandom_range(0, 255) - 128);
     end
     unique case (kind)
       KIND_INTRA16: decided.mb_type = MB_I_16X16;
+      KIND_INTRA4:  decided.mb_type = MB_I_4X4;
       KIND_PCM:     decided.mb_type = MB_I_PCM;
       KIND_SKIP:    decided.mb_type = MB_P_SKIP;
       default:      decided.mb_type = mb_type_e'($urandom_range(int'(MB_P_16X16), int'(MB_P_8X8)));
     endcase
-    decided.intra = (kind == KIND_INTRA16) || (kind == KIND_PCM);
+    decided.intra = (kind == KIND_INTRA16) || (kind == KIND_INTRA4) || (kind == KIND_PCM);
     unique case (decided.mb_type)
       MB_P_16X16, MB_P_SKIP: parts = 1;
       MB_P_8X8:              parts = 4;
@@ -608,7 +692,11 @@ module pav_tq_tb;
 
     // Expected results
     tq_ref_mb(int'(kind), qp, chroma_offset, int'(cavlc), source, prediction, expected, levels);
-    if (kind == KIND_INTRA16 || kind == KIND_INTER) begin
+    if (kind == KIND_INTRA4) begin
+      tq_ref_intra4_luma(qp, int'(cavlc), modes4, int'(avail_top), int'(avail_left),
+                         int'(avail_top_right), luma_edge, source, expected, levels);
+    end
+    if (kind == KIND_INTRA16 || kind == KIND_INTER || kind == KIND_INTRA4) begin
       for (int k = 0; k < WORDS * 16; k++) begin
         if (cavlc && (levels[k] == 2063 || levels[k] == -2063)) clipped_levels++;
         if (!cavlc && (levels[k] > 2063 || levels[k] < -2063)) large_levels++;
@@ -618,7 +706,7 @@ module pav_tq_tb;
     // Length and re-decision
     coded_kind = kind;
     final_kind = kind;
-    if (kind == KIND_INTRA16 || kind == KIND_INTER) begin
+    if (kind == KIND_INTRA16 || kind == KIND_INTER || kind == KIND_INTRA4) begin
       int delta;
       int cbp_any;
       coded = 1'b1;
@@ -636,7 +724,7 @@ module pav_tq_tb;
       expected_length = !cavlc ? -1 :
           tq_ref_length(int'(kind), int'(decided.mb_type), int'(p_slice), skip_run,
                         int'(decided.skip_allowed), mb_x, mb_y, intra16_mode, chroma_mode,
-                        int'(kind == KIND_INTRA16 || cbp_any != 0), delta, mvds, levels);
+                        int'(kind == KIND_INTRA16 || cbp_any != 0), delta, mvds, modes4, levels);
       limit = ($urandom_range(0, 4) == 0) ? $urandom_range(1, expected_length + 40) :
           IPCM_LIMIT_RESET;
       if (!cavlc) limit = 16'hFFFF;
@@ -673,12 +761,12 @@ module pav_tq_tb;
       decision.redecision     <= decided;
       @(posedge clk);
       decision.redecide_valid <= 1'b0;
-      tq_ref_commit(int'(final_kind), mb_x, mb_y, levels);
+      tq_ref_commit(int'(final_kind), mb_x, mb_y, modes4, levels);
       if (recoded) begin
         tq_ref_mb(int'(KIND_PCM), qp, chroma_offset, int'(cavlc), source, prediction, expected, levels);
       end
     end else begin
-      tq_ref_commit(int'(kind), mb_x, mb_y, levels);
+      tq_ref_commit(int'(kind), mb_x, mb_y, modes4, levels);
     end
     skip_run = (decided.mb_type == MB_P_SKIP) ? skip_run + 1 : 0;
 
@@ -701,6 +789,7 @@ module pav_tq_tb;
     mb_count[kind]++;
     if (coded_kind == KIND_INTRA16) qp_seen_intra[cavlc][qp]++;
     if (coded_kind == KIND_INTER) qp_seen_inter[cavlc][qp]++;
+    if (coded_kind == KIND_INTRA4) qp_seen_intra4[cavlc][qp]++;
     @(posedge clk);
 
     // Reconstruction
@@ -731,7 +820,7 @@ module pav_tq_tb;
       int times;
       unique case (kind)
         KIND_INTRA16: written = 1'b1;
-        KIND_INTER:   written = (word != SYN_LUMA_DC);
+        KIND_INTER, KIND_INTRA4: written = (word != SYN_LUMA_DC);
         KIND_PCM:     written = (word < 24);
         default:      written = 1'b0;
       endcase
@@ -768,7 +857,7 @@ module pav_tq_tb;
     // Header and side information
     cbp_luma   = 0;
     cbp_chroma = 0;
-    if (kind == KIND_INTRA16 || kind == KIND_INTER) begin
+    if (kind == KIND_INTRA16 || kind == KIND_INTER || kind == KIND_INTRA4) begin
       for (int block = 0; block < 16; block++) begin
         if (word_nonzero(levels, SYN_LUMA_AC0 + block))
           cbp_luma |= (kind == KIND_INTRA16) ? 15 : (1 << (block / 4));
@@ -779,7 +868,8 @@ module pav_tq_tb;
       if (cbp_chroma == 0 && (word_nonzero(levels, SYN_CB_DC) || word_nonzero(levels, SYN_CR_DC)))
         cbp_chroma = 1;
     end
-    delta_present = (kind == KIND_INTRA16) || (kind == KIND_INTER && (cbp_luma != 0 || cbp_chroma != 0));
+    delta_present = (kind == KIND_INTRA16) ||
+        ((kind == KIND_INTER || kind == KIND_INTRA4) && (cbp_luma != 0 || cbp_chroma != 0));
     qp_final = delta_present ? qp : qp_pred;
     expected_delta = delta_present ? qp - qp_pred : 0;
     if (expected_delta > 25) expected_delta -= 52;
@@ -814,12 +904,26 @@ module pav_tq_tb;
           fail("intra modes");
         if (got_hdr.luma_dc_coded !== word_nonzero(levels, SYN_LUMA_DC)) fail("luma DC coded flag");
       end
-      if (got_info.intra !== (kind == KIND_INTRA16 || kind == KIND_PCM))
+      if (kind == KIND_INTRA4) begin
+        int flags[16];
+        int remaining[16];
+        void'(tq_ref_intra4_syntax(mb_x, mb_y, modes4, flags, remaining));
+        if (got_hdr.chroma_mode !== decided.chroma_mode) fail("intra 4x4 chroma mode");
+        for (int index = 0; index < 16; index++) begin
+          pred_flag_seen[flags[index]]++;
+          if (int'(got_hdr.prev_intra4_flags[index]) != flags[index] ||
+              (flags[index] == 0 && int'(got_hdr.rem_intra4_modes[index]) != remaining[index]))
+            fail($sformatf("mb %0d prediction mode syntax of block %0d", mb_index, index));
+        end
+      end else if (got_hdr.prev_intra4_flags !== '0 || got_hdr.rem_intra4_modes !== '0) begin
+        fail($sformatf("mb %0d prediction mode syntax of a macroblock not I_NxN", mb_index));
+      end
+      if (got_info.intra !== (kind == KIND_INTRA16 || kind == KIND_INTRA4 || kind == KIND_PCM))
         fail("side information intra");
       if (got_info.pcm !== (kind == KIND_PCM)) fail("side information pcm");
       for (int block = 0; block < 16; block++) begin
         bit want_nonzero;
-        want_nonzero = (kind == KIND_INTRA16 || kind == KIND_INTER) &&
+        want_nonzero = (kind == KIND_INTRA16 || kind == KIND_INTER || kind == KIND_INTRA4) &&
             word_nonzero(levels, SYN_LUMA_AC0 + coding_index(block % 4, block / 4));
         if (got_info.nonzero[block] !== want_nonzero)
           fail($sformatf("mb %0d nonzero flag %0d", mb_index, block));
@@ -843,9 +947,40 @@ module pav_tq_tb;
       pic_cb[8*mb_y+k/8][8*mb_x+k%8] = expected[LUMA_SAMPLES+k];
       pic_cr[8*mb_y+k/8][8*mb_x+k%8] = expected[LUMA_SAMPLES+CHROMA_SAMPLES+k];
     end
+    for (int k = 0; k < 4; k++) modes_model[mb_x][k] = 4'((kind == KIND_INTRA4) ? modes4[12+k] : 2);
+    modes_known[mb_x] = 1'b1;
     if (mb_x > 0) update_line_model(mb_x - 1, mb_y);
     if (mb_x == PIC_MBS_X - 1) update_line_model(mb_x, mb_y);
     mb_index++;
+  endtask
+
+  // Random intra 4x4 modes valid for the samples available to each block
+  task automatic choose_modes4(input bit avail_top, input bit avail_left, input bit avail_top_right,
+                               output int modes[16]);
+    for (int raster = 0; raster < 16; raster++) begin
+      int x;
+      int y;
+      bit top;
+      bit left;
+      bit corner;
+      bit right;
+      int mode;
+      x      = raster % 4;
+      y      = raster / 4;
+      top    = (y > 0) || avail_top;
+      left   = (x > 0) || avail_left;
+      corner = top && left && ((x > 0 && y > 0) || (x == 0 && y > 0 && avail_left) ||
+                               (y == 0 && x > 0 && avail_top) || (avail_top && avail_left));
+      right  = (y == 0) ? ((x == 3) ? avail_top_right : avail_top) :
+          ((x < 3) && (coding_index(x + 1, y - 1) < coding_index(x, y)));
+      do
+      mode = $urandom_range(0, 8);
+      while (((mode == 0 || mode == 3 || mode == 7) && !top) || ((mode == 1 || mode == 8) && !left) ||
+             ((mode == 4 || mode == 5 || mode == 6) && !corner));
+      modes[raster] = mode;
+      modes4_seen[mode]++;
+      if ((mode == 3 || mode == 7) && top) top_right_missing[int'(right)]++;
+    end
   endtask
 
   task automatic update_line_model(input int mb_x, input int mb_y);
@@ -874,7 +1009,10 @@ module pav_tq_tb;
     cavlc = (picture % 2 == 0);
     intra_picture = (picture % 3 == 0);
     fast_mode = (picture >= SLOW_PICTURES) && (abort_mb < 0);
-    for (int x = 0; x < PIC_MBS_X; x++) line_known[x] = 1'b0;
+    for (int x = 0; x < PIC_MBS_X; x++) begin
+      line_known[x]  = 1'b0;
+      modes_known[x] = 1'b0;
+    end
     p_slice  = !intra_picture || fast_mode || (abort_mb >= 0);
     skip_run = 0;
     tq_ref_picture_start();
@@ -900,16 +1038,18 @@ module pav_tq_tb;
         int    position;
         position = mb_y * PIC_MBS_X + mb_x;
         draw     = $urandom_range(0, 99);
-        if (fast_mode || abort_mb >= 0) kind = (draw < 50) ? KIND_INTRA16 : KIND_INTER;
-        else if (intra_picture) kind = (draw < 92) ? KIND_INTRA16 : KIND_PCM;
-        else if (draw < 22) kind = KIND_INTRA16;
+        if (fast_mode || abort_mb >= 0)
+          kind = (draw < 35) ? KIND_INTRA16 : (draw < 70) ? KIND_INTRA4 : KIND_INTER;
+        else if (intra_picture) kind = (draw < 46) ? KIND_INTRA16 : (draw < 92) ? KIND_INTRA4 : KIND_PCM;
+        else if (draw < 14) kind = KIND_INTRA16;
+        else if (draw < 28) kind = KIND_INTRA4;
         else if (draw < 75) kind = KIND_INTER;
         else if (draw < 92) kind = KIND_SKIP;
         else kind = KIND_PCM;
         if (fast_mode) begin
           qp = $urandom_range(0, 3);
         end else begin
-          qp = (kind_qp_counter[kind][cavlc] * 11 + picture / 13) % 52;
+          qp = (kind_qp_counter[kind][cavlc] * 11 + kind_qp_counter[kind][cavlc] / 52) % 52;
           kind_qp_counter[kind][cavlc]++;
         end
         if (position == abort_mb) begin
@@ -932,6 +1072,11 @@ module pav_tq_tb;
     cycle              = 0;
     mb_index           = 0;
     line_reads_checked = 0;
+    modes_reads_checked = 0;
+    modes4_seen        = '{default: 0};
+    top_right_missing  = '{0, 0};
+    pred_flag_seen     = '{0, 0};
+    qp_seen_intra4     = '{default: 0};
     aborts             = 0;
     resets             = 0;
     interrupt_by_reset = 1'b0;
@@ -945,8 +1090,8 @@ module pav_tq_tb;
     kind_qp_counter    = '{default: 0};
     for (int a = 0; a < 4; a++)
     for (int b = 0; b < 4; b++) for (int c = 0; c < 4; c++) modes_seen[a][b][c] = 0;
-    max_cycles              = '{0, 0, 0, 0};
-    mb_count                = '{0, 0, 0, 0};
+    max_cycles              = '{default: 0};
+    mb_count                = '{default: 0};
     fast_mode               = 1'b0;
     mc_go                   = 1'b0;
     rst_n                   = 1'b0;
@@ -980,14 +1125,17 @@ module pav_tq_tb;
     for (int mode = 0; mode < 2; mode++) begin
       for (int q = 0; q < 52; q++) begin
         if (qp_seen_intra[mode][q] == 0) qp_missing++;
+        if (qp_seen_intra4[mode][q] == 0) qp_missing++;
         if (qp_seen_inter[mode][q] == 0) qp_missing++;
-        if (qp_seen_intra[mode][q] == 0 || qp_seen_inter[mode][q] == 0)
+        if (qp_seen_intra[mode][q] == 0 || qp_seen_inter[mode][q] == 0 ||
+            qp_seen_intra4[mode][q] == 0)
           $display(
-              "  CAVLC %0d QP %0d: intra 16x16 %0d, inter %0d",
+              "  CAVLC %0d QP %0d: intra 16x16 %0d, inter %0d, intra 4x4 %0d",
               mode,
               q,
               qp_seen_intra[mode][q],
-              qp_seen_inter[mode][q]
+              qp_seen_inter[mode][q],
+              qp_seen_intra4[mode][q]
           );
       end
     end
@@ -1012,6 +1160,14 @@ module pav_tq_tb;
           fail($sformatf("chroma mode %0d never used with top %0d left %0d", mode, top, left));
       end
     end
+    for (int mode = 0; mode < 9; mode++) begin
+      if (modes4_seen[mode] == 0) fail($sformatf("intra 4x4 mode %0d never used", mode));
+    end
+    if (top_right_missing[0] == 0 || top_right_missing[1] == 0)
+      fail("intra 4x4 modes 3 and 7 not used both with and without top-right samples");
+    if (pred_flag_seen[0] == 0 || pred_flag_seen[1] == 0)
+      fail("intra 4x4 mode not seen both equal to and apart from its prediction");
+    if (modes_reads_checked == 0) fail("no top-row modes read checked");
     if (clipped_levels == 0) fail("no level reached the CAVLC clip");
     if (large_levels == 0) fail("no level beyond the CAVLC clip under CABAC");
     if (aborts == 0) fail("no abort");
@@ -1019,18 +1175,22 @@ module pav_tq_tb;
     if (recodes == 0) fail("no macroblock re-coded as I_PCM");
     if (recodes_qp0 == 0) fail("no macroblock at QP 0 over the I_PCM limit");
     if (resets == 0) fail("no reset in mid-macroblock");
-    $display("  macroblocks: inter %0d, intra 16x16 %0d, I_PCM %0d, P_Skip %0d; %0d checks",
-             mb_count[KIND_INTER], mb_count[KIND_INTRA16], mb_count[KIND_PCM], mb_count[KIND_SKIP],
-             checks);
+    $display("  macroblocks: inter %0d, intra 16x16 %0d, intra 4x4 %0d, I_PCM %0d, P_Skip %0d; %0d checks",
+             mb_count[KIND_INTER], mb_count[KIND_INTRA16], mb_count[KIND_INTRA4], mb_count[KIND_PCM],
+             mb_count[KIND_SKIP], checks);
+    $display("  intra 4x4 modes %p, modes 3 and 7 without and with top-right %p, top-row modes reads %0d",
+             modes4_seen, top_right_missing, modes_reads_checked);
     $display("  line buffer reads checked: %0d, QPs never used: %0d, aborts: %0d, resets: %0d",
              line_reads_checked, qp_missing, aborts, resets);
     $display("  levels at the CAVLC clip: %0d, beyond it under CABAC: %0d", clipped_levels,
              large_levels);
     $display("  lengths checked: %0d, length 0: %0d, re-coded as I_PCM: %0d (%0d at QP 0)",
              lengths_checked, length_zero_seen, recodes, recodes_qp0);
-    $display("  cycles per macroblock, worst case: intra 16x16 %0d, inter %0d, I_PCM re-coding %0d (budget %0d)",
-             max_cycles[KIND_INTRA16], max_cycles[KIND_INTER], max_recode, BUDGET);
-    if (max_cycles[KIND_INTRA16] > BUDGET || max_cycles[KIND_INTER] > BUDGET)
+    $display("  cycles per macroblock, worst case: intra 16x16 %0d, intra 4x4 %0d, inter %0d, I_PCM re-coding %0d (budget %0d)",
+             max_cycles[KIND_INTRA16], max_cycles[KIND_INTRA4], max_cycles[KIND_INTER], max_recode,
+             BUDGET);
+    if (max_cycles[KIND_INTRA16] > BUDGET || max_cycles[KIND_INTER] > BUDGET ||
+        max_cycles[KIND_INTRA4] > BUDGET)
       fail("cycle budget exceeded");
     if (qp_missing != 0) fail("QP coverage");
     if (errors == 0) begin

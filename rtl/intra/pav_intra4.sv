@@ -310,7 +310,13 @@ module pav_intra4
   // Reconstruction of the chosen mode
   // ---------------------------------------------------------------------------
 
-  logic quant_step;
+  logic          quant_step;
+
+  // The search keeps no levels, only the reconstruction
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          levels_unused_valid;
+  block_levels_t levels_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign quant_step = running && (step == STEP_QUANT);
 
@@ -324,6 +330,8 @@ module pav_intra4
       .in_valid     (quant_step),
       .in_coefs     (best_coefs),
       .in_prediction(predict4(best_mode, edge_samples, filter3, filter2, dc)),
+      .levels_valid (levels_unused_valid),
+      .levels       (levels_unused),
       .out_valid    (recon_valid),
       .out_samples  (recon)
   );

@@ -16,6 +16,8 @@ module pav_intra4_recon
     input  logic                      in_valid,
     input  block_coefs_t              in_coefs,
     input  block_samples_t            in_prediction,
+    output logic                      levels_valid,
+    output block_levels_t             levels,
     output logic                      out_valid,
     output block_samples_t            out_samples
 );
@@ -181,6 +183,8 @@ module pav_intra4_recon
     end
   end
 
-  assign out_valid = valid3;
+  assign levels_valid = valid1;
+  assign levels       = levels1;
+  assign out_valid    = valid3;
 
 endmodule

@@ -291,12 +291,6 @@ module pav_top #(
       .out      (u_s2_out_if.intra_producer)
   );
 
-  pav_top_modes_dc u_top_modes (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .top_modes(u_mode_if.buffer)
-  );
-
   // ---------------------------------------------------------------------------
   // S3: decision, motion compensation, transform and reconstruction
   // ---------------------------------------------------------------------------
@@ -330,16 +324,17 @@ module pav_top #(
   pav_tq #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_tq (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .frame   (u_frame_if.unit),
-      .stage   (u_stage_tq.unit),
-      .src     (u_src_tq.reader),
-      .decision(u_decision_if.tq),
-      .pred    (u_pred_if.tq),
-      .line    (u_line_if.buffer),
-      .recon   (u_recon_if.tq),
-      .syntax  (u_syntax_if.s3)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .frame    (u_frame_if.unit),
+      .stage    (u_stage_tq.unit),
+      .src      (u_src_tq.reader),
+      .decision (u_decision_if.tq),
+      .pred     (u_pred_if.tq),
+      .line     (u_line_if.buffer),
+      .top_modes(u_mode_if.buffer),
+      .recon    (u_recon_if.tq),
+      .syntax   (u_syntax_if.s3)
   );
 
   // ---------------------------------------------------------------------------

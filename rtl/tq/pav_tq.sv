@@ -16,6 +16,7 @@ module pav_tq
           pav_decision_if.tq    decision,
           pav_pred_if.tq        pred,
           pav_line_rd_if.buffer line,
+          pav_mode_rd_if.buffer top_modes,
           pav_recon_if.tq       recon,
           pav_syntax_if.s3      syntax
 );
@@ -34,12 +35,15 @@ module pav_tq
     ST_DECISION,
     ST_LINE_REQ,
     ST_LINE_WAIT,
+    ST_RIGHT_REQ,
+    ST_RIGHT_WAIT,
     ST_PRED_SETUP,
     ST_PRED_GEN,
     ST_PRED_WAIT,
     ST_STRIP_REQ,
     ST_STRIP_WAIT,
     ST_STRIP_ISSUE,
+    ST_LOOP,
     ST_DRAIN,
     ST_DC,
     ST_SKIP_REPORT,
@@ -97,10 +101,7 @@ module pav_tq
   // ---------------------------------------------------------------------------
   pav_pkg::mb_pos_t                  mb;
   logic                              recon_slot;
-  // The intra 4x4 fields of a decision are not used here
-  /* verilator lint_off UNUSEDSIGNAL */
   pav_pkg::mb_decision_t             decided;
-  /* verilator lint_on UNUSEDSIGNAL */
   pav_pkg::mb_type_e                 dec_type;
   pav_pkg::intra16_mode_e            dec_intra16_mode;
   pav_pkg::chroma_mode_e             dec_chroma_mode;
@@ -111,12 +112,14 @@ module pav_tq
   logic                              avail_top;
   logic                              avail_left;
   logic                              is_intra16;
+  logic                              is_intra4;
   logic                              is_intra;
   logic                              clip_levels;
   logic signed            [QP_W-1:0] chroma_offset;
 
-  assign is_intra16    = (dec_type == pav_pkg::MB_I_16X16) || (dec_type == pav_pkg::MB_I_4X4);
-  assign is_intra      = is_intra16 || (dec_type == pav_pkg::MB_I_PCM);
+  assign is_intra16    = (dec_type == pav_pkg::MB_I_16X16);
+  assign is_intra4     = (dec_type == pav_pkg::MB_I_4X4);
+  assign is_intra      = is_intra16 || is_intra4 || (dec_type == pav_pkg::MB_I_PCM);
   assign avail_top     = (mb.y != '0);
   assign avail_left    = !mb.first_in_row;
   assign clip_levels   = (frame.cfg.coding.entropy_mode == pav_pkg::ENTROPY_CAVLC);
@@ -143,6 +146,8 @@ module pav_tq
   logic   [ROW_INDEX_W-1:0] src_row_request;
   logic                     strip_responses_done;
   logic                     pcm_responses_done;
+  logic                     loop_strip;
+  logic                     loop_strip_done;
 
   logic                     outputs_quiet;
   logic   [           15:0] length_bits;
@@ -152,6 +157,9 @@ module pav_tq
   assign src_fire = src.req_valid && src.req_ready;
   assign strip_responses_done = (resp_count == 5'd4) || ((resp_count == 5'd3) && src.resp_valid);
   assign pcm_responses_done = (resp_count == 5'(MB_ROWS - 1)) && src.resp_valid;
+
+  // Luma strips of an intra 4x4 macroblock go through the closed loop
+  assign loop_strip = is_intra4 && (phase == PHASE_CODE) && (strip < 3'(FIRST_CHROMA_STRIP));
 
   always_comb begin
     src.req_valid   = 1'b0;
@@ -236,6 +244,16 @@ module pav_tq
 
         ST_LINE_WAIT: begin
           if (own_line_resp_valid) begin
+            state <= (is_intra4 && !mb.last_in_row) ? ST_RIGHT_REQ : ST_PRED_SETUP;
+          end
+        end
+
+        ST_RIGHT_REQ: begin
+          state <= ST_RIGHT_WAIT;
+        end
+
+        ST_RIGHT_WAIT: begin
+          if (own_line_resp_valid) begin
             state <= ST_PRED_SETUP;
           end
         end
@@ -252,7 +270,7 @@ module pav_tq
           if (gen_count == 5'(PRED_BLOCKS + 1)) begin
             state      <= ST_STRIP_REQ;
             phase      <= PHASE_COLLECT;
-            strip      <= '0;
+            strip      <= is_intra4 ? 3'(FIRST_CHROMA_STRIP) : '0;
             last_strip <= 3'(STRIPS - 1);
           end
         end
@@ -291,10 +309,17 @@ module pav_tq
             resp_count <= resp_count + 1'b1;
           end
           if (strip_responses_done) begin
-            state       <= ST_STRIP_ISSUE;
+            state       <= loop_strip ? ST_LOOP : ST_STRIP_ISSUE;
             issue_count <= '0;
             req_count   <= '0;
             resp_count  <= '0;
+          end
+        end
+
+        ST_LOOP: begin
+          if (loop_strip_done) begin
+            state <= ST_STRIP_REQ;
+            strip <= strip + 1'b1;
           end
         end
 
@@ -469,7 +494,27 @@ module pav_tq
   logic       [            1:0] pred_block_y;
   logic       [   SAMPLE_W-1:0] pred_block       [BLOCK_SIZE];
 
-  assign own_line_req = (state == ST_LINE_REQ);
+  assign own_line_req = (state == ST_LINE_REQ) || (state == ST_RIGHT_REQ);
+
+  // Intra 4x4 loop
+  logic        [           SAMPLE_W-1:0]      loop_top          [        16];
+  logic        [           SAMPLE_W-1:0]      loop_top_right    [         4];
+  logic        [           SAMPLE_W-1:0]      loop_top_left;
+  logic        [           SAMPLE_W-1:0]      loop_left         [        16];
+  logic                                       loop_levels_valid;
+  logic        [                    1:0]      loop_levels_x;
+  logic signed [            LEVEL_W-1:0]      loop_levels       [BLOCK_SIZE];
+  logic                                       loop_recon_valid;
+  logic        [                    1:0]      loop_recon_x;
+  logic        [           SAMPLE_W-1:0]      loop_recon        [BLOCK_SIZE];
+  // Busy only matters to the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                       loop_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  block_tag_t                                 loop_level_tag;
+  logic        [pav_pkg::BLOCKS_4X4-1:0]      prev_flags;
+  logic        [pav_pkg::BLOCKS_4X4-1:0][2:0] rem_modes;
+  logic        [                    6:0]      mode_bits;
 
   pav_tq_intra #(
       .MAX_WIDTH(MAX_WIDTH)
@@ -487,6 +532,7 @@ module pav_tq
       .intra16_mode       (dec_intra16_mode),
       .chroma_mode        (dec_chroma_mode),
       .own_line_req       (own_line_req),
+      .own_line_right     (state == ST_RIGHT_REQ),
       .own_line_resp_valid(own_line_resp_valid),
       .line_write         (state == ST_LINE_WRITE),
       .finish_step        (finish_step),
@@ -501,7 +547,11 @@ module pav_tq
       .block_comp         (pred_block_comp),
       .block_x            (pred_block_x),
       .block_y            (pred_block_y),
-      .block_pred         (pred_block)
+      .block_pred         (pred_block),
+      .loop_top           (loop_top),
+      .loop_top_right     (loop_top_right),
+      .loop_top_left      (loop_top_left),
+      .loop_left          (loop_left)
   );
 
   // ---------------------------------------------------------------------------
@@ -543,6 +593,13 @@ module pav_tq
       .pred_block_x     (pred_block_x),
       .pred_block_y     (pred_block_y),
       .pred_block_data  (pred_block),
+      .loop_level_valid (loop_levels_valid),
+      .loop_level_tag   (loop_level_tag),
+      .loop_level       (loop_levels),
+      .loop_recon_valid (loop_recon_valid),
+      .loop_recon_x     (loop_recon_x),
+      .loop_recon_y     (strip[1:0]),
+      .loop_recon       (loop_recon),
       .copy_row         (row_count),
       .copy_row_data    (copy_row_data),
       .issue_valid      (issue_valid),
@@ -588,6 +645,8 @@ module pav_tq
       .decided          (decided),
       .is_intra16       (is_intra16),
       .is_intra         (is_intra),
+      .prev_flags       (prev_flags),
+      .rem_modes        (rem_modes),
       .pcm_active       (state == ST_PCM),
       .src_resp_valid   (src.resp_valid),
       .src_resp_data    (src.resp_data),
@@ -617,6 +676,65 @@ module pav_tq
       .commit           (commit),
       .syntax           (syntax),
       .recon            (recon)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Intra 4x4 luma loop and modes
+  // ---------------------------------------------------------------------------
+  pav_tq_intra4 u_loop (
+      .clk            (clk_gated),
+      .rst_n          (dp_rst_n),
+      .load           ((state == ST_DC) && dc_done && is_intra4),
+      .qp             (qp_luma),
+      .clip_levels    (clip_levels),
+      .modes          (decided.intra4_modes),
+      .avail_top      (avail_top),
+      .avail_left     (avail_left),
+      .avail_top_right(avail_top && !mb.last_in_row),
+      .top_luma       (loop_top),
+      .top_right_luma (loop_top_right),
+      .top_left_luma  (loop_top_left),
+      .left_luma      (loop_left),
+      .src_valid      (src.resp_valid && (state != ST_PCM)),
+      .src_row        (resp_count[1:0]),
+      .src_data       (src.resp_data),
+      .strip_start    ((state == ST_STRIP_WAIT) && strip_responses_done && loop_strip),
+      .strip_y        (strip[1:0]),
+      .strip_done     (loop_strip_done),
+      .busy           (loop_busy),
+      .levels_valid   (loop_levels_valid),
+      .levels_x       (loop_levels_x),
+      .levels         (loop_levels),
+      .recon_valid    (loop_recon_valid),
+      .recon_x        (loop_recon_x),
+      .recon          (loop_recon)
+  );
+
+  always_comb begin
+    loop_level_tag      = '0;
+    loop_level_tag.kind = ITEM_BLOCK;
+    loop_level_tag.comp = COMP_LUMA;
+    loop_level_tag.x    = loop_levels_x;
+    loop_level_tag.y    = strip[1:0];
+  end
+
+  pav_tq_modes #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_modes (
+      .clk       (clk_gated),
+      .line_clk  (clk),
+      .rst_n     (rst_n),
+      .top_modes (top_modes),
+      .mb_start  (take_decision),
+      .mb_x      (mb.x),
+      .avail_top (avail_top),
+      .avail_left(avail_left),
+      .modes     (decided.intra4_modes),
+      .prev_flags(prev_flags),
+      .rem_modes (rem_modes),
+      .mode_bits (mode_bits),
+      .mb_end    (commit),
+      .mb_intra4 (is_intra4)
   );
 
   // ---------------------------------------------------------------------------
@@ -663,6 +781,7 @@ module pav_tq
       .qp_delta_present(qp_delta_present),
       .qp_delta        (qp_delta),
       .mvds            (decided.mvds),
+      .intra4_mode_bits(mode_bits),
       .skip_allowed    (decided.skip_allowed),
       .done            (length_done),
       .length          (length_bits),

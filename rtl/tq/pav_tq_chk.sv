@@ -26,8 +26,15 @@ module pav_tq_chk (
     input logic       pcm_word_valid,
     input logic       tq_taken,
     input logic       decision_valid,
-    input logic       take_decision,
-    input logic       decided_intra4x4,
+    input logic       loop_levels,
+    input logic       quant_levels,
+    input logic       loop_recon,
+    input logic       inverse_done,
+    input logic       loop_strip,
+    input logic       issue_any,
+    input logic       modes_req,
+    input logic       modes_ready,
+    input logic       modes_resp,
     input logic       take_redecision,
     input logic       skip_answer,
     input logic       redecided_inter,
@@ -73,8 +80,8 @@ module pav_tq_chk (
   a_length_pulse:  assert property (length_valid |=> !length_valid);
   a_length_zero:   assert property (length_valid && length_zero |-> zero_allowed);
 
-  // Intra 4x4 has no path through the unit yet
-  a_no_intra4x4: assert property (take_decision |-> !decided_intra4x4);
+  a_modes_answer:  assert property (modes_req && modes_ready |=> modes_resp);
+  a_modes_asked:   assert property (modes_resp |-> $past(modes_req && modes_ready));
 
   // ---------------------------------------------------------------------------
   // Outputs only for a macroblock in progress
@@ -96,6 +103,11 @@ module pav_tq_chk (
   a_inflight_bound:   assert property (6'(retired) <= inflight + 6'(issue_valid));
   a_idle_empty:       assert property (stage_done |-> (inflight == '0));
   a_qp_settled:       assert property (issue_valid |-> qp_settled);
+
+  // The intra 4x4 loop shares the coefficient words and the row assembly
+  a_loop_words:       assert property (!(loop_levels && quant_levels));
+  a_loop_rows:        assert property (!(loop_recon && inverse_done));
+  a_loop_alone:       assert property (loop_strip |-> !issue_any);
 
   // verilog_format: on
 
@@ -125,8 +137,15 @@ bind pav_tq pav_tq_chk u_chk (
   .pcm_word_valid  (u_record.pcm_word_valid),
   .tq_taken        (decision.tq_taken),
   .decision_valid  (decision.valid),
-  .take_decision   (take_decision),
-  .decided_intra4x4(decision.decision.mb_type == pav_pkg::MB_I_4X4),
+  .loop_levels     (loop_levels_valid),
+  .quant_levels    (u_datapath.level_valid),
+  .loop_recon      (loop_recon_valid),
+  .inverse_done    (u_datapath.inverse_valid),
+  .loop_strip      (state == ST_LOOP),
+  .issue_any       (u_datapath.issue_valid),
+  .modes_req       (top_modes.req_valid),
+  .modes_ready     (top_modes.req_ready),
+  .modes_resp      (top_modes.resp_valid),
   .take_redecision (take_redecision),
   .skip_answer     (state == ST_SKIP_REPORT),
   .redecided_inter ((decision.redecision.mb_type == pav_pkg::MB_P_SKIP)

@@ -34,6 +34,15 @@ module pav_tq_datapath
     input  logic       [pav_pkg::MB_ROW_INDEX_W-1:0] copy_row,
     output logic       [         pav_pkg::ROW_W-1:0] copy_row_data,
 
+    // Intra 4x4 luma blocks of the closed loop
+    input logic                       loop_level_valid,
+    input block_tag_t                 loop_level_tag,
+    input logic signed [ LEVEL_W-1:0] loop_level      [BLOCK_SIZE],
+    input logic                       loop_recon_valid,
+    input logic        [         1:0] loop_recon_x,
+    input logic        [         1:0] loop_recon_y,
+    input logic        [SAMPLE_W-1:0] loop_recon      [BLOCK_SIZE],
+
     // Block issue
     input  logic       issue_valid,
     input  block_tag_t issue_tag,
@@ -414,15 +423,24 @@ module pav_tq_datapath
   // ---------------------------------------------------------------------------
   // Coefficient words and coded flags
   // ---------------------------------------------------------------------------
-  logic words_busy;
+  logic                      words_busy;
+
+  logic                      words_valid;
+  block_tag_t                words_tag;
+  logic signed [LEVEL_W-1:0] words_level [BLOCK_SIZE];
+
+  // The closed loop and the quantizer never deliver in the same cycle
+  assign words_valid = level_valid || loop_level_valid;
+  assign words_tag   = loop_level_valid ? loop_level_tag : level_tag;
+  assign words_level = loop_level_valid ? loop_level : level;
 
   pav_tq_words u_words (
       .clk              (clk),
       .rst_n            (rst_n),
       .flags_clear      (flags_clear),
-      .level_valid      (level_valid),
-      .level_tag        (level_tag),
-      .level            (level),
+      .level_valid      (words_valid),
+      .level_tag        (words_tag),
+      .level            (words_level),
       .word_valid       (word_valid),
       .word_index       (word_index),
       .word_data        (word_data),
@@ -590,6 +608,7 @@ module pav_tq_datapath
   // Reconstruction
   // ---------------------------------------------------------------------------
   logic                      recon_valid;
+  logic                      recon_loop;
   component_e                recon_comp;
   logic       [         1:0] recon_x;
   logic       [         1:0] recon_y;
@@ -604,7 +623,9 @@ module pav_tq_datapath
             8*sample_byte(inverse_tag.comp, inverse_tag.x, col)+:8];
         sum = $signed({{(INV_W + 1 - SAMPLE_W) {1'b0}}, prediction}) +
             (INV_W + 1)'(inverse_residual[4*row+col]);
-        if (sum < 0) begin
+        if (loop_recon_valid) begin
+          recon[4*row+col] <= loop_recon[4*row+col];
+        end else if (sum < 0) begin
           recon[4*row+col] <= '0;
         end else if (sum > (INV_W + 1)'(255)) begin
           recon[4*row+col] <= '1;
@@ -613,16 +634,18 @@ module pav_tq_datapath
         end
       end
     end
-    recon_comp <= inverse_tag.comp;
-    recon_x    <= inverse_tag.x;
-    recon_y    <= inverse_tag.y;
+    recon_comp <= loop_recon_valid ? COMP_LUMA : inverse_tag.comp;
+    recon_x    <= loop_recon_valid ? loop_recon_x : inverse_tag.x;
+    recon_y    <= loop_recon_valid ? loop_recon_y : inverse_tag.y;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       recon_valid <= 1'b0;
+      recon_loop  <= 1'b0;
     end else begin
-      recon_valid <= inverse_valid;
+      recon_valid <= inverse_valid || loop_recon_valid;
+      recon_loop  <= loop_recon_valid;
     end
   end
 
@@ -684,7 +707,8 @@ module pav_tq_datapath
   logic [INFLIGHT_W-1:0] inflight;
   logic [           1:0] retired;
 
-  assign retired = 2'(fwd_valid && fwd_tag.collect_dc) + 2'(block_sad_valid) + 2'(recon_valid);
+  assign retired = 2'(fwd_valid && fwd_tag.collect_dc) + 2'(block_sad_valid) +
+      2'(recon_valid && !recon_loop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

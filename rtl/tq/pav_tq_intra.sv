@@ -27,6 +27,7 @@ module pav_tq_intra
 
     // Top neighbours and line buffer writes
     input  logic own_line_req,
+    input  logic own_line_right,
     output logic own_line_resp_valid,
     input  logic line_write,
     input  logic finish_step,
@@ -45,7 +46,13 @@ module pav_tq_intra
     output component_e                block_comp,
     output logic       [         1:0] block_x,
     output logic       [         1:0] block_y,
-    output logic       [SAMPLE_W-1:0] block_pred   [BLOCK_SIZE]
+    output logic       [SAMPLE_W-1:0] block_pred   [BLOCK_SIZE],
+
+    // Luma neighbours of the intra 4x4 loop
+    output logic [SAMPLE_W-1:0] loop_top      [16],
+    output logic [SAMPLE_W-1:0] loop_top_right[ 4],
+    output logic [SAMPLE_W-1:0] loop_top_left,
+    output logic [SAMPLE_W-1:0] loop_left     [16]
 );
 
   localparam int ROW_W = pav_pkg::ROW_W;
@@ -62,6 +69,8 @@ module pav_tq_intra
   logic [         7:0] line_luma_corner;
   logic [        15:0] line_chroma_corner;
   logic [SAMPLE_W-1:0] top_luma           [16];
+  logic [SAMPLE_W-1:0] top_right_luma     [ 4];
+  logic                right_read;
   logic [SAMPLE_W-1:0] top_cb             [ 8];
   logic [SAMPLE_W-1:0] top_cr             [ 8];
   logic [SAMPLE_W-1:0] corner_luma;
@@ -79,8 +88,19 @@ module pav_tq_intra
   logic [   ROW_W-1:0] pending_chroma;
   logic                pending_valid;
 
+  // The second read of an intra 4x4 macroblock returns the top-right samples
   always_ff @(posedge clk) begin
-    if (own_line_resp_valid) begin
+    if (own_line_req) begin
+      right_read <= own_line_right;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (own_line_resp_valid && right_read) begin
+      for (int k = 0; k < 4; k++) begin
+        top_right_luma[k] <= line_luma[8*k+:8];
+      end
+    end else if (own_line_resp_valid) begin
       for (int k = 0; k < 16; k++) begin
         top_luma[k] <= line_luma[8*k+:8];
       end
@@ -159,7 +179,7 @@ module pav_tq_intra
       .rst_n               (rst_n),
       .line                (line),
       .own_req_valid       (own_line_req),
-      .own_req_mb_x        (mb_x),
+      .own_req_mb_x        (own_line_right ? mb_x + 1'b1 : mb_x),
       .own_resp_valid      (own_line_resp_valid),
       .resp_luma           (line_luma),
       .resp_chroma         (line_chroma),
@@ -293,9 +313,14 @@ module pav_tq_intra
     endcase
   end
 
-  assign block_valid = pred_out_valid[1];
-  assign block_comp  = pred_out_comp[1];
-  assign block_x     = pred_out_x[1];
-  assign block_y     = pred_out_y[1];
+  assign loop_top       = top_luma;
+  assign loop_top_right = top_right_luma;
+  assign loop_top_left  = corner_luma;
+  assign loop_left      = left_luma;
+
+  assign block_valid    = pred_out_valid[1];
+  assign block_comp     = pred_out_comp[1];
+  assign block_x        = pred_out_x[1];
+  assign block_y        = pred_out_y[1];
 
 endmodule

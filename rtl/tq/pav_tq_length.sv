@@ -35,6 +35,7 @@ module pav_tq_length
     input  logic                                             qp_delta_present,
     input  logic signed            [pav_pkg::QP_DELTA_W-1:0] qp_delta,
     input  pav_pkg::mvd_t          [                    3:0] mvds,
+    input  logic                   [                    6:0] intra4_mode_bits,
     input  logic                                             skip_allowed,
     output logic                                             done,
     output logic                   [           LENGTH_W-1:0] length,
@@ -269,9 +270,13 @@ module pav_tq_length
     if (p_slice) begin
       header = header + LENGTH_W'(ue_length(16'(skip_run)));
     end
-    if (intra16) begin
+    if (mb_type == pav_pkg::MB_I_4X4) begin
+      header = header + LENGTH_W'(intra4_mode_bits);
+    end
+    if (intra16 || (mb_type == pav_pkg::MB_I_4X4)) begin
       header = header + LENGTH_W'(ue_length(16'(chroma_mode)));
-    end else begin
+    end
+    if (!intra16) begin
       header = header + LENGTH_W'(ue_length(16'(cbp_code)));
     end
     if (mb_type == pav_pkg::MB_P_8X8) begin

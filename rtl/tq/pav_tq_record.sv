@@ -15,12 +15,16 @@ module pav_tq_record
     // Macroblock
     input pav_pkg::mb_pos_t      mb,
     input logic                  recon_slot,
-    // The intra 4x4 fields and the skip flag of a decision are not used here
+    // The intra 4x4 modes and the skip flag of a decision are not used here
     /* verilator lint_off UNUSEDSIGNAL */
     input pav_pkg::mb_decision_t decided,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                  is_intra16,
     input logic                  is_intra,
+
+    // Intra 4x4 prediction modes in coding order
+    input logic [pav_pkg::BLOCKS_4X4-1:0]      prev_flags,
+    input logic [pav_pkg::BLOCKS_4X4-1:0][2:0] rem_modes,
 
     // Source rows of an I_PCM macroblock
     input logic                      pcm_active,
@@ -211,6 +215,10 @@ module pav_tq_record
     header.qp_delta         = qp_delta;
     header.qp_delta_present = qp_delta_present;
     header.qp               = qp_final;
+    if (decided.mb_type == pav_pkg::MB_I_4X4) begin
+      header.prev_intra4_flags = prev_flags;
+      header.rem_intra4_modes  = rem_modes;
+    end
     if (!is_intra) begin
       header.mvds = decided.mvds;
     end
