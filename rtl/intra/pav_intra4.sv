@@ -161,13 +161,13 @@ module pav_intra4
   always_comb begin
     for (int y = 0; y < 4; y++) edge_now[3-y] = right_column[4*block_y+y];
     if (block_x != '0) edge_now[4] = corner[block_y];
-    else if (block_y != '0) edge_now[4] = left_luma[4*block_y-1];
+    else if (block_y != '0) edge_now[4] = left_luma[{2'(block_y-2'd1), 2'd3}];
     else edge_now[4] = top_left_luma;
     for (int x = 0; x < 4; x++) begin
       edge_now[5+x] = bottom_row[4*block_x+x];
       if (!block_top_right) edge_now[9+x] = bottom_row[4*block_x+3];
       else if (block_x == 2'd3) edge_now[9+x] = top_right_luma[x];
-      else edge_now[9+x] = bottom_row[4*block_x+4+x];
+      else edge_now[9+x] = bottom_row[{2'(block_x+2'd1), 2'(x)}];
     end
   end
 
@@ -196,8 +196,8 @@ module pav_intra4
   logic [MODE4_W-1:0] mode_b_now;
   logic [MODE4_W-1:0] predicted_now;
 
-  assign mode_a_now = (block_x != '0) ? modes[4*block_y+block_x-1] : left_modes[block_y];
-  assign mode_b_now = (block_y != '0) ? modes[4*(block_y-1)+block_x] : top_modes[block_x];
+  assign mode_a_now = (block_x != '0) ? modes[{block_y, 2'(block_x-2'd1)}] : left_modes[block_y];
+  assign mode_b_now = (block_y != '0) ? modes[{2'(block_y-2'd1), block_x}] : top_modes[block_x];
   assign predicted_now = (!block_left || !block_top) ? MODE4_DC :
       (mode_a_now < mode_b_now) ? mode_a_now : mode_b_now;
 

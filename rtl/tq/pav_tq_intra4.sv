@@ -149,13 +149,13 @@ module pav_tq_intra4
   always_comb begin
     for (int y = 0; y < 4; y++) edge_now[3-y] = right_column[4*block_y+y];
     if (block_x != '0) edge_now[4] = corner[block_y];
-    else if (block_y != '0) edge_now[4] = left_luma[{2'(block_y - 2'd1), 2'd3}];
+    else if (block_y != '0) edge_now[4] = left_luma[{2'(block_y-2'd1), 2'd3}];
     else edge_now[4] = top_left_luma;
     for (int x = 0; x < 4; x++) begin
       edge_now[5+x] = bottom_row[4*block_x+x];
       if (!block_top_right) edge_now[9+x] = bottom_row[4*block_x+3];
       else if (block_x == 2'd3) edge_now[9+x] = top_right_luma[x];
-      else edge_now[9+x] = bottom_row[{2'(block_x + 2'd1), 2'(x)}];
+      else edge_now[9+x] = bottom_row[{2'(block_x+2'd1), 2'(x)}];
     end
   end
 
