@@ -507,7 +507,7 @@ module pav_tq
   logic                                       loop_recon_valid;
   logic        [                    1:0]      loop_recon_x;
   logic        [           SAMPLE_W-1:0]      loop_recon        [BLOCK_SIZE];
-  // Busy only matters to the checker
+  // Busy is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                       loop_busy;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -31,6 +31,7 @@ module pav_tq_chk (
     input logic       loop_recon,
     input logic       inverse_done,
     input logic       loop_strip,
+    input logic       loop_busy,
     input logic       issue_any,
     input logic       modes_req,
     input logic       modes_ready,
@@ -108,6 +109,8 @@ module pav_tq_chk (
   a_loop_words:       assert property (!(loop_levels && quant_levels));
   a_loop_rows:        assert property (!(loop_recon && inverse_done));
   a_loop_alone:       assert property (loop_strip |-> !issue_any);
+  a_loop_busy:        assert property (loop_strip |-> loop_busy);
+  a_loop_start_idle:  assert property (stage_start |-> !loop_busy);
 
   // verilog_format: on
 
@@ -142,6 +145,7 @@ bind pav_tq pav_tq_chk u_chk (
   .loop_recon      (loop_recon_valid),
   .inverse_done    (u_datapath.inverse_valid),
   .loop_strip      (state == ST_LOOP),
+  .loop_busy       (loop_busy),
   .issue_any       (u_datapath.issue_valid),
   .modes_req       (top_modes.req_valid),
   .modes_ready     (top_modes.req_ready),
