@@ -922,10 +922,24 @@ the macroblock's QP (intra rounding, level clip under CAVLC), and that
 reconstruction is the prediction source for later blocks of the macroblock.
 ``J_I4`` is the sum of the chosen ``J4`` over the sixteen blocks.
 
-S3 codes an intra 4x4 macroblock with the modes chosen by S2, re-running the
-prediction and reconstruction with the exact neighbours. The coded
-prev_intra4x4_pred_mode_flag and rem_intra4x4_pred_mode follow from the
-final neighbours.
+S3 codes an intra 4x4 macroblock with the modes chosen by S2 and repeats the
+prediction and reconstruction with the exact neighbours. Each block is
+predicted from the final reconstruction of the neighbouring macroblocks and of
+the blocks of the macroblock coded before it, with the availability of clause
+6.4.11.4. The top-right samples of blocks 3, 7, 11, 13 and 15 are never
+available. Those of block 5 come from the macroblock above and to the right,
+which is available when ``r > 0`` and ``c + 1 < W``, and those of the other
+blocks of the top block row from the macroblock above, which is available when
+``r > 0``. Missing top-right samples are replaced as in clause 8.3.1.2. The
+blocks are transformed, quantized with the intra rounding offset at the
+macroblock's rate control QP (with the level clip under CAVLC) and
+reconstructed as in section 2.
+
+The coded prev_intra4x4_pred_mode_flag and rem_intra4x4_pred_mode follow from
+predIntra4x4PredMode of clause 8.3.1.1 with the final neighbours. A
+neighbouring macroblock that is not I_NxN (P_Skip, an inter type, I_16x16 or
+I_PCM) counts as mode 2 for every block, and a block whose left or top
+neighbour lies outside the picture has the predicted mode 2.
 
 7 Mode decision
 ===============
@@ -964,11 +978,11 @@ estimate of the header bits of the type.
 
 The type of lowest cost is chosen, the first in table order on equal cost.
 Types 1 to 4 take part only in P pictures for macroblocks that are not forced
-intra. Type 6 takes part only when the intra 4x4 search is built. The current
-RTL builds the search and produces ``J_I4`` in S2, but type 6 does not take
-part until S3 codes I_NxN. QP is the macroblock's rate control QP. Chroma
-costs do not take part. The vectors of an inter type are the best vectors of
-its partitions from section 5.5.
+intra, so an I picture compares types 5 and 6 alone. Type 6 takes part only
+when the intra 4x4 search is built. The RTL always builds it, and the model
+has an option for it. QP is the
+macroblock's rate control QP. Chroma costs do not take part. The vectors of an
+inter type are the best vectors of its partitions from section 5.5.
 
 7.2 Predictors
 --------------

@@ -13,6 +13,11 @@ reconstructed picture and appends the coded frame to a bitstream ring in
 memory. When the frame's last write has been answered, a status record is
 queued and the interrupt can be raised.
 
+Each macroblock is coded as P_Skip, as a P macroblock with one 16x16, two
+16x8, two 8x16 or four 8x8 partitions, as intra 16x16, as intra 4x4 (I_NxN)
+or as I_PCM. The encoder specification gives the rules that choose between
+them, so software sets no option for the macroblock types.
+
 The whole block runs on one clock (``clk``) with one synchronous, active-low
 reset (``rst_n``). There is no other clock domain.
 

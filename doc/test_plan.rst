@@ -51,12 +51,17 @@ test-intra     16x16, chroma and 4x4 modes at every picture edge, all nine 4x4
                other macroblocks, chroma rows after the last 4x4 block, reset
                between pictures, the stage budget at 1 to 2 cycles of port
                latency
-test-md        decisions, skip service, skip and I_PCM re-decision, both ranges
+test-md        decisions with I_NxN against I_16x16 and the inter types in I and
+               P pictures, ties, intra 4x4 modes in the decision, skip service,
+               skip and I_PCM re-decision, both ranges
 test-mc        every quarter and eighth position, far-off vectors, both ranges
-test-tq        every QP, intra and inter, chroma offsets, level clip, CAVLC
-               length against the model kernels with neighbour counts and
-               skip runs, length 0 at the skip vector, I_PCM re-coding also
-               at QP 0
+test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
+               level clip, CAVLC length against the model kernels with
+               neighbour counts, skip runs and prediction modes, length 0 at
+               the skip vector, I_PCM re-coding also at QP 0, the intra 4x4
+               closed loop in all nine modes at every picture edge with and
+               without top-right samples, prediction-mode syntax with final
+               neighbours, top-row modes port
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
                emulation prevention
@@ -67,6 +72,9 @@ The intra search testbench fails when one of the nine 4x4 modes, one of the
 predicted-mode cases (mode equal to, below or above predIntra4x4PredMode) or
 one of the seven availability cases of the 4x4 blocks does not occur in the
 expected results. The same cases are cover points of the bound checker.
+The transform testbench fails when an intra 4x4 mode never occurs, when modes
+3 and 7 do not occur both with and without top-right samples, or when a coded
+mode never equals or never differs from its predicted mode.
 
 ``make test-model-ffmpeg-cabac`` decodes the model's CABAC streams (I and P
 at QP 0, 26 and 51, I_PCM, P_Skip runs, escape codes) with ffmpeg against the
@@ -100,9 +108,10 @@ follows:
   model's records (an I_PCM macroblock, blocks predicted from wholly outside
   each picture edge, an early-skip macroblock followed by an intra one).
 
-The model runs with the full form of the fractional search and without the
-intra 4x4 search, which is what the design builds today. Both options are set
-in ``dv/top/pav_top_build.h`` only. ``make test-top-cases-model`` runs every
+The model runs with the full form of the fractional search and with the intra
+4x4 search, which is what the design builds. Both options are set in
+``dv/top/pav_top_build.h`` only. ``model_match`` of ``make test-top-encode``
+fails when no macroblock of the model's frames is I_NxN. ``make test-top-cases-model`` runs every
 case on the model alone, with the model's bytes in place of the design's.
 
 3.2 Sequences
@@ -317,6 +326,10 @@ Checker              Cover points
 ``pav_clk_gate_chk`` reset with the gate closed
 ``pav_intra_chk``    each picture edge class, each 16x16 mode, each chroma
                      mode
+``pav_intra4_chk``   each chosen 4x4 mode, chosen mode equal to, below and
+                     above its predicted mode, a block with no neighbours, with
+                     the top only, with the left only, with all four, and with
+                     the top but no top-right samples
 ==================== =========================================================
 
 The cases of the window cache, integer and fractional search, mode decision,

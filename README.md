@@ -127,11 +127,14 @@ streams at 0 and 60 cycles of read latency with back-pressure, and an
 early-skip macroblock followed by an intra one. The harness runs each case on
 one seed.
 
-The intra search produces the intra 4x4 modes and `J_I4` in its hand-off
-entry, but mode decision does not yet use them. The final modes of the row
-above reach the intra search through its top-row modes port, which the top
-level answers with DC for every block (`rtl/top/pav_top_modes_dc.sv`). The
-answer is exact while no macroblock is coded as I_NxN.
+Intra 4x4 macroblocks (I_NxN) are coded in I and P pictures. The intra
+search chooses the sixteen modes and `J_I4` in S2, mode decision weighs
+`J_I4` against the other types, and the transform repeats the prediction
+block by block from the final reconstruction, nine cycles per block. The
+transform keeps the final modes of the row above in a line buffer of its own,
+from which it forms the prediction-mode syntax and which the intra search
+reads for its own predicted modes. The top-level harness runs the model with
+its intra 4x4 search, so every top-level comparison includes I_NxN.
 
 The following table gives the state of each part.
 
@@ -142,15 +145,15 @@ The following table gives the state of each part.
 | Search window cache | built | `make test-wcache` |
 | Integer motion estimation | built | `make test-ime` |
 | Fractional motion estimation | full form, 49 quarter-sample candidates per partition | `make test-fme` |
-| Intra search | 16x16, chroma and 4x4 modes, 4x4 result not yet used by mode decision | `make test-intra` |
-| Mode decision | built, without I_NxN and without forced-mode inputs | `make test-md` |
+| Intra search | 16x16, chroma and 4x4 modes | `make test-intra` |
+| Mode decision | built, without forced-mode inputs | `make test-md` |
 | Motion compensation | built | `make test-mc` |
-| Transform, quantization, reconstruction | built with the CAVLC length and the I_PCM re-coding, without intra 4x4 | `make test-tq` |
+| Transform, quantization, reconstruction | built with the CAVLC length, the I_PCM re-coding and the intra 4x4 loop | `make test-tq` |
 | Deblocking and reconstruction writer | built | `make test-dbk` |
 | Entropy coder (CAVLC), headers, ring writer | built | `make test-ec` |
 | Rate control | fixed QP only | through the top-level tests |
-| Whole encoder, I and P pictures, CAVLC | built | `make test-top-encode`, `make test-top-streams` |
-| CABAC, intra 4x4 coding in S3, CBR and VBR, column refresh | specified, not built | none |
+| Whole encoder, I and P pictures, CAVLC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
+| CABAC, CBR and VBR, column refresh | specified, not built | none |
 | Reference model (I and P, CAVLC and CABAC) | built, CABAC without the standard's tables | `make test-model`, `make test-model-ffmpeg` |
 
 ## Measured results
@@ -170,12 +173,12 @@ per unit in `tools/README.rst`.
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 302 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
 | Intra search with intra 4x4, S2 | 340 cycles | 306 cycles at 1-cycle ports, 310 at 1 to 2 cycles with 10% stalls, 385 with up to 92% stalls | `make test-intra` |
-| Transform and reconstruction, S3 | 340 cycles | 214 (intra 16x16 and I_PCM re-coding), 170 (inter), at QP 0 to 3 | `make test-tq` |
+| Transform and reconstruction, S3 | 340 cycles | 295 (intra 4x4, also with I_PCM re-coding), 214 (intra 16x16), 170 (inter), at QP 0 to 3 | `make test-tq` |
 | Motion compensation, S3 | inside 340 cycles | 87 cycles from decision to done | `make test-mc` |
 | Deblocking, S4 | 300 cycles | 255 cycles | `make test-dbk` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, transform) and 0.03 ns (integer search), not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (transform with intra 4x4) and 0.03 ns (integer search), 0.09 ns for mode decision and 0.10 ns for the intra search after intra 4x4 | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
 | Formal proofs | every proof passes | 6 of 6 pass, 4 unbounded and 2 bounded (depths in the test plan) | `make formal` |
 | Wall time of `make check` from a clean clone, 8 cores | 10 minutes | 8 min 51 s and 11 min 8 s of wall time in two runs (54 and 67 min of CPU time), so the aim is not always met | `.ci/run` |
@@ -198,10 +201,10 @@ Each line gives an open point and its reason.
    searched rather than early-skipped, the transform fetches its six source
    strips one after another, and the integer search keeps its gate open
    while it waits in the skip check.
-3. CABAC, the coding of intra 4x4 macroblocks in S3, CBR and VBR rate
-   control, macroblock QP variation, filler, the frame bit limit and column
-   refresh are specified in `doc/encoder.rst` and modelled in `dv/model`, but
-   not built in the RTL. Mode decision has no inputs for forced modes yet.
+3. CABAC, CBR and VBR rate control, macroblock QP variation, filler, the
+   frame bit limit and column refresh are specified in `doc/encoder.rst` and
+   modelled in `dv/model`, but not built in the RTL. Mode decision has no
+   inputs for forced modes yet.
 4. The reference model codes CABAC (binarization, context selection,
    arithmetic encoder, I_PCM, cabac_zero_words), but the standard's tables
    that CABAC needs (tables 9-12 to 9-23, 9-44 and 9-45 of the standard) are
@@ -226,15 +229,18 @@ Each line gives an open point and its reason.
    motion compensation unit tests do not run at that profile. The profile
    that `make test-ime` uses was measured with testbench readers, not with
    the real units.
-8. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
-   transform, 0.03 ns for the integer search, 0.12 ns for the window cache.
+8. The setup margins at 96 MHz are small: 0.01 ns for the transform, 0.03 ns
+   for the integer search, 0.09 ns for mode decision, 0.10 ns for the intra
+   search and 0.12 ns for the window cache.
 9. The synthesis warning check of `make synth` waives reads past the end of
    an array in the window cache (4), the integer search (4) and the
    transform (1), and constant register bits in those units and the
    fractional search, listed in `tools/synth_waivers.tsv` as not fixed yet.
    `make synth` was last run unit by unit before the final merges of the
    window cache, integer search, transform and mode decision changes, and
-   has not been repeated on the merged tree.
+   has not been repeated on the merged tree. Only the intra search, mode
+   decision and the transform were synthesized again after intra 4x4
+   (`make synth-intra`, `make synth-md`, `make synth-tq`).
 10. The transform has no search-range parameter and asserts no range on the
     decision vectors. Mode decision, motion compensation, the integer search
     and the fractional search assert the configured range.
@@ -263,13 +269,23 @@ Each line gives an open point and its reason.
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
-17. The intra 4x4 search is built in S2, but mode decision does not choose
-    I_NxN, because the transform does not code intra 4x4 blocks. The
-    top-level harness therefore runs the model without the intra 4x4 search,
-    whose decision would choose I_NxN. The top-row modes port is answered
-    with DC in the top level until S3 keeps the final modes.
-18. Deliberate test bug M55 of `dv/mutants/table.tsv` survives
+17. Deliberate test bug M55 of `dv/mutants/table.tsv` survives
     `make test-intra`. It adds a loop pass that writes past the source block
     of the intra 4x4 search, which simulation drops, so it looks equivalent,
     but no equivalence proof has been run and both waivers are used. It is
     listed in `dv/mutants/known.tsv`.
+18. Deliberate test bugs M62 and M65 of `dv/mutants/table.tsv` survive
+    `make test-tq` and `make test-md`. M62 writes a fifth left mode that does
+    not exist, which simulation drops, so it looks equivalent. M65 keeps the
+    cost pipeline of mode decision from clearing on an abort, which no test
+    shows, because the pipeline empties itself within five cycles and the
+    testbench starts no macroblock that soon after an abort. No equivalence
+    proof has been run for either and both waivers are used. Both are listed
+    in `dv/mutants/known.tsv`.
+19. `rtl/tq/pav_tq.sv` holds about 680 lines of logic since the intra 4x4
+    loop was added, past the 600-line split of the house style. Its sequencer
+    has not been split out yet.
+20. The cover points of the intra 4x4 search checker (`pav_intra4_chk`) were
+    not collected, because `make coverage` has not been run since the merge.
+    The transform has no cover points for its intra 4x4 loop, and
+    `make test-tq` counts the same cases from its expected results instead.
