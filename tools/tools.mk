@@ -184,8 +184,17 @@ SYN_EXTRA_UNITS         := ec_cabac_bin
 SYN_ec_cabac_bin_LIST   := ec
 SYN_ec_cabac_bin_PARAMS := MAX_WIDTH=1920
 
+# Files of other units that a unit instantiates: the transform's length uses
+# the entropy coder's code tables, and its intra 4x4 loop the intra search's
+# reconstruction stage
+SYN_tq_SHARED := $(addprefix $(RTL)/ec/,pav_ec_pkg.sv pav_ec_nc.sv pav_ec_coeff_token_tab.sv \
+                 pav_ec_total_zeros_tab.sv pav_ec_run_before_tab.sv pav_ec_cbp_tab.sv) \
+                 $(addprefix $(RTL)/intra/,pav_intra_pkg.sv pav_intra4_recon.sv)
+
 # Design sources of a unit, with the clock gate wrapper on its cell branch
-syn_sources = $(filter-out $(CELL_SOURCES),$(shell sh syn/flist.sh $(RTL)/pav_common.f $(RTL)/pav_$(or $(SYN_$(1)_LIST),$(1)).f)) \
+syn_sources = $(filter-out $(CELL_SOURCES),$(shell sh syn/flist.sh $(RTL)/pav_common.f) \
+              $(SYN_$(1)_SHARED) \
+              $(shell sh syn/flist.sh $(RTL)/pav_$(or $(SYN_$(1)_LIST),$(1)).f)) \
               $(RTL)/lib/pav_clk_gate.sv
 
 # Units whose file list is in the tree, in pipeline order
