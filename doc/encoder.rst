@@ -980,9 +980,9 @@ The type of lowest cost is chosen, the first in table order on equal cost.
 Types 1 to 4 take part only in P pictures for macroblocks that are not forced
 intra, so an I picture compares types 5 and 6 alone. Type 6 takes part only
 when the intra 4x4 search is built. The RTL always builds it, and the model
-has an option for it. QP is the
-macroblock's rate control QP. Chroma costs do not take part. The vectors of an
-inter type are the best vectors of its partitions from section 5.5.
+has an option for it. QP is the macroblock's rate control QP. Chroma costs do
+not take part. The vectors of an inter type are the best vectors of its
+partitions from section 5.5.
 
 7.2 Predictors
 --------------
