@@ -61,7 +61,7 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
   for (const std::string& line : unmet_needs(entry.needs, results, coded_jobs)) errors.push_back(line);
 
   // Macroblock types of the P pictures, to show what each case exercises
-  size_t total = 0, early = 0, skip = 0, intra = 0, pcm = 0;
+  size_t total = 0, early = 0, skip = 0, intra = 0, intra4 = 0, intra4_all = 0, pcm = 0;
   for (const pav_model::FrameResult& frame : results) {
     for (const pav_model::MbRecord& record : frame.macroblocks) {
       if (frame.type == pav_model::FrameType::P) {
@@ -69,12 +69,15 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
         early += record.early_skip;
         skip += record.type == pav_model::MbType::P_SKIP;
         intra += record.type == pav_model::MbType::I_16X16;
+        intra4 += record.type == pav_model::MbType::I_4X4;
       }
+      intra4_all += record.type == pav_model::MbType::I_4X4;
       pcm += record.type == pav_model::MbType::I_PCM;
     }
   }
-  std::printf("    %zu P macroblocks: %zu early skip, %zu P_Skip, %zu I_16x16; %zu I_PCM in all\n", total,
-              early, skip, intra, pcm);
+  std::printf("    %zu P macroblocks: %zu early skip, %zu P_Skip, %zu I_16x16, %zu I_NxN; %zu I_NxN and "
+              "%zu I_PCM in all\n",
+              total, early, skip, intra, intra4, intra4_all, pcm);
   return errors;
 }
 

@@ -169,9 +169,9 @@ per unit in `tools/README.rst`.
 
 | Measure | Target | Result | Make target |
 |---|---|---|---|
-| Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 369.6 cycles (missed) | `make test-top-measure` |
+| Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 361.3 cycles (missed) | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
-| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 37.0%, fractional search 34.4%, intra search 14.0%, transform 51.8% (three missed) | `make test-top-measure` |
+| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 22.8%, fractional search 0.0%, intra search 0.8%, transform 46.4% (two missed) | `make test-top-measure` |
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 302 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
 | Intra search with intra 4x4, S2 | 340 cycles | 306 cycles at 1-cycle ports, 310 at 1 to 2 cycles with 10% stalls, 385 with up to 92% stalls | `make test-intra` |
@@ -199,12 +199,11 @@ Each line gives an open point and its reason.
    compensation gave 352.6 cycles in a trial, but it raises the integer
    search's read latency above the profile that `make test-ime` uses, so the
    profile and the integer search budget must be measured again first.
-2. The clock enables of the integer search, the fractional search and the
-   transform miss the 20% target on the static scene
-   (`measure_static_enables`, listed). Many macroblocks of that scene are
-   searched rather than early-skipped, the transform fetches its six source
-   strips one after another, and the integer search keeps its gate open
-   while it waits in the skip check.
+2. The clock enables of the integer search and the transform miss the 20%
+   target on the static scene (`measure_static_enables`, listed). Every P
+   macroblock of that scene is early-skipped, but the transform fetches its
+   six source strips one after another, and the integer search keeps its
+   gate open while it waits in the skip check.
 3. The CABAC slice data path of the entropy coder, CBR and VBR rate
    control, macroblock QP variation, filler, the frame bit limit and
    column refresh are specified in `doc/encoder.rst` and modelled in
