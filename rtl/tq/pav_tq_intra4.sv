@@ -53,6 +53,10 @@ module pav_tq_intra4
   // ---------------------------------------------------------------------------
   // Block sequence
   // ---------------------------------------------------------------------------
+  // Blocks run in raster order as the source strips arrive, with the
+  // availability of the coding order. Every sample that the coding order
+  // makes available lies in a block earlier in raster order, so the result is
+  // the same.
   logic                     running;
   logic                     edge_go;
   logic                     edge_valid;
