@@ -44,14 +44,26 @@ test-fme       every candidate cost of every partition against the testbench's
                S2 predictor from the top neighbours, candidates out of range,
                windows far off the picture, early-skip and forced intra
                entries, stalled ports, both ranges
-test-intra     16x16 and chroma modes at every picture edge
-test-md        decisions, skip service, skip and I_PCM re-decision, both ranges
+test-intra     16x16, chroma and 4x4 modes at every picture edge, all nine 4x4
+               modes, the three predicted-mode cases, missing top-right
+               blocks inside the macroblock and at the right picture edge,
+               QP 0 to 51 under CAVLC and CABAC, top-row modes of I_NxN and
+               other macroblocks, chroma rows after the last 4x4 block, reset
+               between pictures, the stage budget at 1 to 2 cycles of port
+               latency
+test-md        decisions with I_NxN against I_16x16 and the inter types in I and
+               P pictures, ties, intra 4x4 modes in the decision, skip service,
+               skip and I_PCM re-decision, both ranges
 test-mc        every quarter and eighth position, far-off vectors, both ranges
-test-tq        every QP, intra and inter, chroma offsets, level clip, CAVLC
-               length against the model kernels with neighbour counts and
-               skip runs, CABAC length bound against the model's bound (also
-               for the last macroblock of a picture), length 0 at the skip
-               vector, I_PCM re-coding under both entropy modes and at QP 0
+test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
+               level clip, CAVLC length against the model kernels with
+               neighbour counts, skip runs and prediction modes, CABAC length
+               bound against the model's bound (also for intra 4x4 and the
+               last macroblock of a picture), length 0 at the skip vector,
+               I_PCM re-coding under both entropy modes and at QP 0, the
+               intra 4x4 closed loop in all nine modes at every picture edge
+               with and without top-right samples, prediction-mode syntax
+               with final neighbours, top-row modes port
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
                emulation prevention; CABAC frames through the binarizer and
@@ -76,10 +88,25 @@ cabac-bin      bins: I and P frames of every macroblock type, P_Skip runs,
 test-top       register map, push rules, queues, interrupt, resets, races
 ============== =================================================================
 
+The intra search testbench fails when one of the nine 4x4 modes, one of the
+predicted-mode cases (mode equal to, below or above predIntra4x4PredMode) or
+one of the seven availability cases of the 4x4 blocks does not occur in the
+expected results. The same cases are cover points of the bound checker.
+The transform testbench fails when an intra 4x4 mode never occurs, when modes
+3 and 7 do not occur both with and without top-right samples, or when a coded
+mode never equals or never differs from its predicted mode.
+
 ``make test-model-ffmpeg-cabac`` decodes the model's CABAC streams (I and P
 at QP 0, 26 and 51, I_PCM inside a slice, P_Skip runs, escape codes,
 cabac_zero_words, CBR with forced macroblocks and filler) with ffmpeg against
 the reconstruction. It is part of ``make test``.
+
+``make test-model-rate`` runs CBR on the model over sequences of
+``dv/tests/cases`` at 320x240: a pan at 500 kbit/s (every one-second window
+from picture 10 on within ±5%), the static test card after a pan and the
+detailed scene after a static one of section 3.6 at 300 kbit/s. It checks the
+CPB of every case from the access unit sizes and reports the forced
+macroblocks and pictures. It is part of ``make test``.
 
 3. Top-level cases
 ==================
@@ -108,9 +135,10 @@ follows:
   model's records (an I_PCM macroblock, blocks predicted from wholly outside
   each picture edge, an early-skip macroblock followed by an intra one).
 
-The model runs with the full form of the fractional search and without the
-intra 4x4 search, which is what the design builds today. Both options are set
-in ``dv/top/pav_top_build.h`` only. ``make test-top-cases-model`` runs every
+The model runs with the full form of the fractional search and with the intra
+4x4 search, which is what the design builds. Both options are set in
+``dv/top/pav_top_build.h`` only. ``model_match`` of ``make test-top-encode``
+fails when no macroblock of the model's frames is I_NxN. ``make test-top-cases-model`` runs every
 case on the model alone, with the model's bytes in place of the design's.
 
 3.2 Sequences
@@ -266,6 +294,9 @@ The following cases of the encoder specification have no top-level test yet.
 * CBR at 320x240 and 300 kbit/s, a long static scene followed by a detailed
   one. The CPB never underflows (encoder specification, section 9.5).
 
+The two CBR cases run on the model in ``make test-model-rate``, because the
+design does not build CBR yet.
+
 4. Coverage
 ===========
 
@@ -325,6 +356,10 @@ Checker              Cover points
 ``pav_clk_gate_chk`` reset with the gate closed
 ``pav_intra_chk``    each picture edge class, each 16x16 mode, each chroma
                      mode
+``pav_intra4_chk``   each chosen 4x4 mode, chosen mode equal to, below and
+                     above its predicted mode, a block with no neighbours, with
+                     the top only, with the left only, with all four, and with
+                     the top but no top-right samples
 ``pav_ec_cabac_chk`` outstanding run over 64 bits, carry, run cut into
                      several pieces, command queue full, partial chunk
 ==================== =========================================================

@@ -41,6 +41,7 @@ module pav_tq_length
     input  logic                                             qp_delta_present,
     input  logic signed            [pav_pkg::QP_DELTA_W-1:0] qp_delta,
     input  pav_pkg::mvd_t          [                    3:0] mvds,
+    input  logic                   [                    6:0] intra4_mode_bits,
     input  logic                                             skip_allowed,
     output logic                                             done,
     output logic                   [           LENGTH_W-1:0] length,
@@ -63,7 +64,7 @@ module pav_tq_length
   localparam int FLUSH_BITS = 10;
   localparam int MVD_PREFIX_MAX = 9;  // uCoff of mvd
   localparam int QP_DELTA_MAP_W = 7;  // mapped mb_qp_delta up to 52
-  localparam int CABAC_HEADER_W = 11;  // 6 x 70 context-coded bins, 8 x 75 for the vectors
+  localparam int CABAC_HEADER_W = 11;  // 6 x 134 context-coded bins, or 8 x 75 for the vectors
 
   // ---------------------------------------------------------------------------
   // Exp-Golomb lengths, clause 9.1
@@ -350,12 +351,17 @@ module pav_tq_length
       end
     end
 
+    // One bin per bit of the intra 4x4 modes, as under CAVLC
     context_bins = cabac_type_bins;
-    if (intra16) begin
+    if (mb_type == pav_pkg::MB_I_4X4) begin
+      context_bins = context_bins + LENGTH_W'(intra4_mode_bits);
+    end
+    if (intra16 || (mb_type == pav_pkg::MB_I_4X4)) begin
       context_bins = context_bins +
           ((chroma_mode == pav_pkg::chroma_mode_e'(0)) ? LENGTH_W'(1) :
            (chroma_mode == pav_pkg::chroma_mode_e'(1)) ? LENGTH_W'(2) : LENGTH_W'(3));
-    end else begin
+    end
+    if (!intra16) begin
       context_bins = context_bins + ((cbp_chroma == '0) ? LENGTH_W'(5) : LENGTH_W'(6));
     end
     delta_code = qp_delta[pav_pkg::QP_DELTA_W-1] ? QP_DELTA_MAP_W'(-{qp_delta, 1'b0}) :
@@ -404,9 +410,13 @@ module pav_tq_length
     if (p_slice) begin
       header = header + LENGTH_W'(ue_length(16'(skip_run)));
     end
-    if (intra16) begin
+    if (mb_type == pav_pkg::MB_I_4X4) begin
+      header = header + LENGTH_W'(intra4_mode_bits);
+    end
+    if (intra16 || (mb_type == pav_pkg::MB_I_4X4)) begin
       header = header + LENGTH_W'(ue_length(16'(chroma_mode)));
-    end else begin
+    end
+    if (!intra16) begin
       header = header + LENGTH_W'(ue_length(16'(cbp_code)));
     end
     if (mb_type == pav_pkg::MB_P_8X8) begin
