@@ -57,6 +57,7 @@ module pav_ec_chk
     input logic                               coder_valid,
     input logic                               coder_ready,
     input element_t                           coder_element,
+    input logic                               tail_valid,
     input logic                               hdr_commit,
     input logic                               delta_expected,
     input logic                               delta_flag,
@@ -166,6 +167,10 @@ module pav_ec_chk
   a_coder_hold :
   assert property (coder_valid && !coder_ready |=> coder_valid && $stable(coder_element));
 
+  // The slice end follows every bin and every coder output of the slice
+  a_slice_end_order :
+  assert property (tail_valid |-> !bin_valid && !coder_valid);
+
   // The path of the other entropy mode keeps its clock stopped for the frame
   a_cavlc_gate_closed :
   assert property (cabac && !frame_start && !frame_idle |-> !cavlc_enable);
@@ -271,6 +276,7 @@ bind pav_ec pav_ec_chk #(
     .coder_valid    (coder_valid),
     .coder_ready    (coder_ready),
     .coder_element  (coder_element),
+    .tail_valid     (tail_valid),
     .hdr_commit     (syntax.hdr_valid),
     .delta_expected (u_mbseq.steps_present[u_mbseq.STEP_QP_DELTA]),
     .delta_flag     (head_hdr.qp_delta_present),
