@@ -2,11 +2,15 @@
 // pav_top_model_cases.cpp
 // Top-level sequence cases run on the model alone
 // -----------------------------------------------------------------------------
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <set>
 #include <string>
 #include <vector>
 
+#include "pav_top_build.h"
+#include "pav_top_cover.h"
 #include "pav_top_streams.h"
 
 namespace {
@@ -14,10 +18,14 @@ namespace {
 using namespace pav_top;
 
 // The same frames, aborts and resets as the design run, with the model's
-// bytes standing in for the design's
+// bytes standing in for the design's. A case with intra 4x4 cover points is
+// coded with the intra 4x4 search built, whatever the design builds, so that
+// its stimulus is checked on its own.
 std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, const std::string& folder) {
-  std::vector<std::string>            errors;
-  ModelStream                         model(search_range_x);
+  std::vector<std::string> errors;
+  pav_model::BuildOptions  options = top_build_options(search_range_x);
+  if (!entry.needs.cover.empty()) options.intra4x4_search = true;
+  ModelStream                         model(options);
   std::vector<pav_model::FrameResult> results;
   std::vector<JobSpec>                coded_jobs;
   std::vector<CodedFrame>             frames;
@@ -55,13 +63,16 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
     frames[index].bytes = &results[index].bytes;
   }
 
-  for (const std::string& line : check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x)) {
+  std::set<std::string> cover_hit;
+  for (const std::string& line :
+       check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x, cover_hit)) {
     errors.push_back(line);
   }
   for (const std::string& line : unmet_needs(entry.needs, results, coded_jobs)) errors.push_back(line);
+  for (const std::string& line : unmet_cover(entry.needs, cover_hit)) errors.push_back(line);
 
   // Macroblock types of the P pictures, to show what each case exercises
-  size_t total = 0, early = 0, skip = 0, intra = 0, pcm = 0;
+  size_t total = 0, early = 0, skip = 0, intra = 0, intra4 = 0, pcm = 0, intra4_all = 0;
   for (const pav_model::FrameResult& frame : results) {
     for (const pav_model::MbRecord& record : frame.macroblocks) {
       if (frame.type == pav_model::FrameType::P) {
@@ -69,12 +80,19 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
         early += record.early_skip;
         skip += record.type == pav_model::MbType::P_SKIP;
         intra += record.type == pav_model::MbType::I_16X16;
+        intra4 += record.type == pav_model::MbType::I_4X4;
       }
       pcm += record.type == pav_model::MbType::I_PCM;
+      intra4_all += record.type == pav_model::MbType::I_4X4;
     }
   }
-  std::printf("    %zu P macroblocks: %zu early skip, %zu P_Skip, %zu I_16x16; %zu I_PCM in all\n", total,
-              early, skip, intra, pcm);
+  std::printf("    %zu P macroblocks: %zu early skip, %zu P_Skip, %zu I_16x16, %zu I_NxN; %zu I_PCM and %zu "
+              "I_NxN in all\n",
+              total, early, skip, intra, intra4, pcm, intra4_all);
+  if (!entry.needs.cover.empty()) {
+    std::printf("    %zu of %zu cover points hit\n", entry.needs.cover.size() - unmet_cover(entry.needs, cover_hit).size(),
+                entry.needs.cover.size());
+  }
   return errors;
 }
 
@@ -92,7 +110,22 @@ int main(int argc, char** argv) {
     entry.jobs  = sequence_jobs(sequence, sequence[0] == 'r' ? 5 : 6);
     cases.push_back(entry);
   }
+
+  // Every cover point must be needed by some case
+  std::set<std::string> needed;
+  for (const StreamCase& entry : cases) needed.insert(entry.needs.cover.begin(), entry.needs.cover.end());
+  for (const std::string& point : intra4x4_cover_points()) {
+    if (needed.count(point) != 0) continue;
+    std::printf("  fail cover point %s is needed by no case\n", point.c_str());
+    failed.push_back(point);
+  }
+
+  // Further arguments select cases by name
+  std::set<std::string> selected(argv + std::min(argc, 2), argv + argc);
+  size_t                count = 0;
   for (const StreamCase& entry : cases) {
+    if (!selected.empty() && selected.count(entry.name) == 0) continue;
+    ++count;
     std::printf("  run  %s\n", entry.name.c_str());
     std::vector<std::string> errors = run_case(entry, range, folder);
     std::printf("  %s %s\n", errors.empty() ? "pass" : "fail", entry.name.c_str());
@@ -100,8 +133,12 @@ int main(int argc, char** argv) {
     std::fflush(stdout);
     if (!errors.empty()) failed.push_back(entry.name);
   }
+  if (!selected.empty() && count != selected.size()) {
+    std::printf("  fail an argument names no case\n");
+    failed.push_back("selection");
+  }
   if (failed.empty()) {
-    std::printf("PASS top cases on the model, %zu cases\n", cases.size());
+    std::printf("PASS top cases on the model, %zu cases\n", count);
     return 0;
   }
   std::string list;

@@ -4,6 +4,7 @@
 // -----------------------------------------------------------------------------
 #include "pav_top_parse.h"
 
+#include <algorithm>
 #include <cstdlib>
 #include <map>
 #include <stdexcept>
@@ -174,6 +175,7 @@ struct Pps {
   int  ref_idx_l0_default       = 1;
   bool weighted_pred            = false;
   bool deblocking_control       = false;
+  bool constrained_intra_pred   = false;
   bool redundant_pic_cnt        = false;
 };
 
@@ -217,9 +219,9 @@ void parse_pps(BitReader& reader, Pps& pps) {
   reader.se();
   reader.se();
   reader.se();
-  pps.deblocking_control = reader.u(1) != 0;
-  reader.u(1);
-  pps.redundant_pic_cnt = reader.u(1) != 0;
+  pps.deblocking_control     = reader.u(1) != 0;
+  pps.constrained_intra_pred = reader.u(1) != 0;
+  pps.redundant_pic_cnt      = reader.u(1) != 0;
   pps.valid             = true;
 }
 
@@ -227,19 +229,25 @@ void parse_pps(BitReader& reader, Pps& pps) {
 // Macroblocks
 // -----------------------------------------------------------------------------
 struct BlockState {
-  bool    decoded = false;
-  bool    intra   = false;
+  bool       decoded = false;
+  bool       intra   = false;
+  ParsedType type    = ParsedType::kSkip;
+  uint8_t    intra4_modes[16] = {};  // raster order, I_NxN only
   int16_t mv_x[16] = {};
   int16_t mv_y[16] = {};
   uint8_t luma_total[16]    = {};  // raster order of 4x4 blocks
   uint8_t chroma_total[2][4] = {};
 };
 
+// luma4x4BlkIdx to block column and row (clause 6.4.3)
+const int kBlockColumn[16] = {0, 1, 0, 1, 2, 3, 2, 3, 0, 1, 0, 1, 2, 3, 2, 3};
+const int kBlockRow[16]    = {0, 0, 1, 1, 0, 0, 1, 1, 2, 2, 3, 3, 2, 2, 3, 3};
+
 class SliceParser {
  public:
-  SliceParser(BitReader& reader, ParsedPicture& picture, int ref_count)
+  SliceParser(BitReader& reader, ParsedPicture& picture, int ref_count, bool constrained_intra_pred)
       : reader_(reader), picture_(picture), ref_count_(ref_count),
-        state_(picture.width_mbs * picture.height_mbs) {}
+        constrained_intra_pred_(constrained_intra_pred), state_(picture.width_mbs * picture.height_mbs) {}
 
   void parse_data() {
     const size_t count = state_.size();
@@ -439,12 +447,78 @@ class SliceParser {
     BlockState&       current = state_[mb];
     ParsedMacroblock& parsed  = picture_.macroblocks[mb];
     parsed.type               = type;
+    current.type              = type;
     current.intra = type == ParsedType::kIntra4x4 || type == ParsedType::kIntra16x16 || type == ParsedType::kPcm;
     for (int block = 0; block < 16; ++block) {
       parsed.mv_x[block] = current.intra ? 0 : current.mv_x[block];
       parsed.mv_y[block] = current.intra ? 0 : current.mv_y[block];
     }
     current.decoded = true;
+  }
+
+  // Neighbour of block (x, y) for the mode prediction, with its mode where it
+  // is an intra 4x4 block
+  ModeSource mode_source(size_t mb, int x, int y, int& mode) const {
+    if (x >= 0 && y >= 0) {
+      mode = state_[mb].intra4_modes[4 * y + x];
+      return ModeSource::kInside;
+    }
+    int               block = 0;
+    const BlockState* state = neighbour(mb, x, y, block);
+    if (state == nullptr) return ModeSource::kUnavailable;
+    if (state->type == ParsedType::kIntra4x4) {
+      mode = state->intra4_modes[block];
+      return ModeSource::kIntra4x4;
+    }
+    return state->intra ? ModeSource::kOtherIntra : ModeSource::kInter;
+  }
+
+  // Intra4x4PredMode of clause 8.3.1.1, blocks in decoding order
+  void intra4x4_modes(size_t mb) {
+    BlockState&       current = state_[mb];
+    ParsedMacroblock& parsed  = picture_.macroblocks[mb];
+    for (int index = 0; index < 16; ++index) {
+      const int       x     = kBlockColumn[index];
+      const int       y     = kBlockRow[index];
+      ParsedIntra4x4& block = parsed.intra4[4 * y + x];
+      block.flag            = reader_.u(1) != 0;
+      if (!block.flag) block.remainder = static_cast<uint8_t>(reader_.u(3));
+
+      int mode_a     = 2;
+      int mode_b     = 2;
+      block.source_a = mode_source(mb, x - 1, y, mode_a);
+      block.source_b = mode_source(mb, x, y - 1, mode_b);
+      bool dc_predicted = block.source_a == ModeSource::kUnavailable || block.source_b == ModeSource::kUnavailable ||
+                          (constrained_intra_pred_ &&
+                           (block.source_a == ModeSource::kInter || block.source_b == ModeSource::kInter));
+      bool intra4_a = block.source_a == ModeSource::kInside || block.source_a == ModeSource::kIntra4x4;
+      bool intra4_b = block.source_b == ModeSource::kInside || block.source_b == ModeSource::kIntra4x4;
+      if (dc_predicted || !intra4_a) mode_a = 2;
+      if (dc_predicted || !intra4_b) mode_b = 2;
+
+      int predicted   = std::min(mode_a, mode_b);
+      int mode        = block.flag ? predicted : block.remainder < predicted ? block.remainder : block.remainder + 1;
+      block.predicted = static_cast<uint8_t>(predicted);
+      block.mode      = static_cast<uint8_t>(mode);
+      current.intra4_modes[4 * y + x] = static_cast<uint8_t>(mode);
+      check_samples(mb, index, mode);
+    }
+  }
+
+  // Samples that mode needs of clause 8.3.1.2, against the picture edges
+  void check_samples(size_t mb, int index, int mode) const {
+    const int  x        = kBlockColumn[index];
+    const int  y        = kBlockRow[index];
+    const bool left     = x > 0 || column(mb) > 0;
+    const bool top      = y > 0 || row(mb) > 0;
+    const bool top_left = (x > 0 || column(mb) > 0) && (y > 0 || row(mb) > 0);
+    const bool needs_top  = mode == 0 || mode == 3 || mode == 7 || mode == 4 || mode == 5 || mode == 6;
+    const bool needs_left = mode == 1 || mode == 8 || mode == 4 || mode == 5 || mode == 6;
+    const bool needs_both = mode == 4 || mode == 5 || mode == 6;
+    if ((needs_top && !top) || (needs_left && !left) || (needs_both && !top_left)) {
+      throw ParseError("Intra4x4PredMode " + std::to_string(mode) + " of block " + std::to_string(index) +
+                       " needs samples outside the picture");
+    }
   }
 
   int ref_idx() {
@@ -477,9 +551,7 @@ class SliceParser {
 
     int cbp = 0;
     if (type == 0) {
-      for (int block = 0; block < 16; ++block) {
-        if (reader_.u(1) == 0) reader_.u(3);
-      }
+      intra4x4_modes(mb);
       reader_.ue();
       uint32_t code = reader_.ue();
       if (code > 47) throw ParseError("coded_block_pattern code out of range");
@@ -547,6 +619,7 @@ class SliceParser {
   BitReader&              reader_;
   ParsedPicture&          picture_;
   int                     ref_count_;
+  bool                    constrained_intra_pred_;
   std::vector<BlockState> state_;
 };
 
@@ -642,7 +715,7 @@ bool parse_stream(const std::vector<uint8_t>& stream, std::vector<ParsedPicture>
           reader.se();
           reader.se();
         }
-        SliceParser slice(reader, picture, ref_count);
+        SliceParser slice(reader, picture, ref_count, pps.constrained_intra_pred);
         slice.parse_data();
         pictures.push_back(std::move(picture));
       }

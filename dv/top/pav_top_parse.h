@@ -13,10 +13,30 @@ namespace pav_top {
 
 enum class ParsedType { kSkip, kP16x16, kP16x8, kP8x16, kP8x8, kIntra4x4, kIntra16x16, kPcm };
 
+// Where a neighbouring block of the mode prediction lies (clause 8.3.1.1)
+enum class ModeSource : uint8_t {
+  kInside,       // earlier block of the same macroblock
+  kIntra4x4,     // block of a neighbouring I_NxN macroblock
+  kOtherIntra,   // I_16x16 or I_PCM neighbour, counted as DC
+  kInter,        // inter neighbour, counted as DC
+  kUnavailable,  // outside the picture, which predicts DC for the block
+};
+
+// One intra 4x4 block as coded
+struct ParsedIntra4x4 {
+  uint8_t    mode      = 0;      // Intra4x4PredMode
+  uint8_t    predicted = 0;      // predIntra4x4PredMode
+  bool       flag      = false;  // prev_intra4x4_pred_mode_flag
+  uint8_t    remainder = 0;      // rem_intra4x4_pred_mode, when the flag is 0
+  ModeSource source_a  = ModeSource::kUnavailable;
+  ModeSource source_b  = ModeSource::kUnavailable;
+};
+
 struct ParsedMacroblock {
-  ParsedType type = ParsedType::kSkip;
-  int16_t    mv_x[16] = {};  // per 4x4 block, raster order, quarter samples
-  int16_t    mv_y[16] = {};
+  ParsedType     type = ParsedType::kSkip;
+  int16_t        mv_x[16] = {};  // per 4x4 block, raster order, quarter samples
+  int16_t        mv_y[16] = {};
+  ParsedIntra4x4 intra4[16];     // raster order, I_NxN only
 };
 
 struct ParsedPicture {
@@ -28,7 +48,8 @@ struct ParsedPicture {
 };
 
 // Parses an Annex B stream of CAVLC I and P slices, one slice per picture,
-// down to the vectors of every macroblock. Returns false with error set at the
+// down to the vectors and intra 4x4 modes of every macroblock. A mode that
+// needs samples outside the picture is a parse error. Returns false with error set at the
 // first element that does not parse.
 bool parse_stream(const std::vector<uint8_t>& stream, std::vector<ParsedPicture>& pictures,
                   std::string& error);

@@ -10,6 +10,7 @@
 #include <iterator>
 
 #include "pav_top_build.h"
+#include "pav_top_cover.h"
 #include "pav_top_parse.h"
 
 namespace pav_top {
@@ -138,6 +139,24 @@ void add_robust_cases(std::vector<StreamCase>& cases) {
   cases.push_back(skip);
 }
 
+// -----------------------------------------------------------------------------
+// Intra 4x4 group
+// -----------------------------------------------------------------------------
+void add_intra4_cases(std::vector<StreamCase>& cases) {
+  StreamCase directions = make_case("intra4_directions_208x96", "intra4",
+                                    with_qp(sequence_jobs("directions_208x96", 3), qp(24, 26, 0, 51)));
+  directions.needs.cover = intra4x4_cover_points();
+  cases.push_back(directions);
+
+  StreamCase text = make_case("intra4_text_184x64", "intra4",
+                              with_qp(sequence_jobs("text_184x64", 2), qp(26, 28, 0, 51)));
+  // A flat ramp and a last column cropped to eight samples are not in the text
+  for (const std::string& point : intra4x4_cover_points()) {
+    if (point != "predicted_other_intra" && point != "top_right_last_column") text.needs.cover.push_back(point);
+  }
+  cases.push_back(text);
+}
+
 }  // namespace
 
 const std::vector<StreamCase>& stream_cases() {
@@ -145,6 +164,7 @@ const std::vector<StreamCase>& stream_cases() {
     std::vector<StreamCase> list;
     add_stream_cases(list);
     add_robust_cases(list);
+    add_intra4_cases(list);
     return list;
   }();
   return cases;
@@ -220,6 +240,8 @@ pav_model::Picture to_model_picture(const Nv12& frame) {
 }
 
 ModelStream::ModelStream(int search_range_x) : encoder_(top_build_options(search_range_x)) {}
+
+ModelStream::ModelStream(const pav_model::BuildOptions& options) : encoder_(options) {}
 
 void ModelStream::reset() {
   encoder_.reset();
@@ -364,6 +386,15 @@ const char* type_name(ParsedType type) {
 
 std::string vector_text(int x, int y) { return "(" + std::to_string(x) + ", " + std::to_string(y) + ")"; }
 
+// First intra 4x4 block whose mode differs from the model's record, or -1
+int intra4x4_mode_difference(const ParsedMacroblock& parsed, const pav_model::MbRecord& record) {
+  if (parsed.type != ParsedType::kIntra4x4 || record.type != pav_model::MbType::I_4X4) return -1;
+  for (int block = 0; block < 16; ++block) {
+    if (parsed.intra4[block].mode != record.intra4_modes[block]) return block;
+  }
+  return -1;
+}
+
 // First macroblock whose parsed type or vectors differ from the model's
 // record, with the model's stage results of that macroblock
 std::string parse_disagreement(const ParsedPicture& parsed, const pav_model::FrameResult& model) {
@@ -376,6 +407,15 @@ std::string parse_disagreement(const ParsedPicture& parsed, const pav_model::Fra
     bool same  = left.type == parsed_type(right.type);
     for (int block = 0; same && inter && block < 16; ++block) {
       same = left.mv_x[block] == right.mv_x[block] && left.mv_y[block] == right.mv_y[block];
+    }
+    int mode_block = same ? intra4x4_mode_difference(left, right) : -1;
+    if (mode_block >= 0) {
+      const ParsedIntra4x4& block = left.intra4[mode_block];
+      return "macroblock " + std::to_string(mb) + " (row " + std::to_string(mb / parsed.width_mbs) +
+             ", column " + std::to_string(mb % parsed.width_mbs) + "): I_NxN block " + std::to_string(mode_block) +
+             " (raster) mode " + std::to_string(block.mode) + " in the stream (predicted " +
+             std::to_string(block.predicted) + ", flag " + std::to_string(block.flag) + ", remainder " +
+             std::to_string(block.remainder) + "), model " + std::to_string(right.intra4_modes[mode_block]);
     }
     if (same) continue;
     return "macroblock " + std::to_string(mb) + " (row " + std::to_string(mb / parsed.width_mbs) +
@@ -396,7 +436,7 @@ std::string parse_disagreement(const ParsedPicture& parsed, const pav_model::Fra
 
 std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frames,
                                             const std::vector<JobSpec>& jobs, const std::string& stem,
-                                            int search_range_x) {
+                                            int search_range_x, std::set<std::string>& cover_hit) {
   std::vector<std::string> errors;
   size_t                   start = 0;
   unsigned                 run   = 0;
@@ -433,6 +473,7 @@ std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frame
       for (const std::string& line : parsed_vector_errors(parsed, search_range_x)) {
         errors.push_back(name + ": " + line);
       }
+      for (const ParsedPicture& picture : parsed) record_intra4x4_cover(picture, cover_hit);
       for (size_t index = start; index < end; ++index) {
         std::string line  = parse_disagreement(parsed[index - start], *frames[index].model);
         bool        equal = *frames[index].bytes == frames[index].model->bytes;
@@ -505,6 +546,14 @@ std::vector<std::string> vector_range_errors(const pav_model::FrameResult& frame
     }
   }
   return errors;
+}
+
+std::vector<std::string> unmet_cover(const CaseNeeds& needs, const std::set<std::string>& cover_hit) {
+  std::vector<std::string> unmet;
+  for (const std::string& point : needs.cover) {
+    if (cover_hit.count(point) == 0) unmet.push_back("cover point " + point + " was not hit");
+  }
+  return unmet;
 }
 
 std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,

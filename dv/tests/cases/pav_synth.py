@@ -161,11 +161,144 @@ def noise_sequence(args):
 
 
 # -----------------------------------------------------------------------------
+# Intra 4x4 textures: regions of 2x2 macroblocks, each a fine one-dimensional
+# texture laid along one prediction direction, so that every direction of
+# clause 8.3.1.2 has a region that only its own 4x4 mode predicts well
+# -----------------------------------------------------------------------------
+# Coefficients (a, b) of the texture f(a * x + b * y) of each direction. Kind 0
+# is vertical stripes beside horizontal ones in every macroblock, kind 1 is
+# text, and kind 2 a smooth ramp that intra 16x16 codes best.
+DIRECTION_STEPS = {3: (1, 1), 4: (1, -1), 5: (2, -1), 6: (-1, 2), 7: (2, 1), 8: (1, 2)}
+
+# Region kinds by region row and column; the picture edges and the last column
+# get the directions whose samples are missing there
+DIRECTION_LAYOUT = [[8, 0, 3, 4, 5, 6, 7],
+                    [3, 1, 2, 8, 0, 1, 3],
+                    [7, 4, 5, 6, 2, 8, 7]]
+
+
+def line_texture(rng, length, amplitude):
+    values = rng.uniform(-1.0, 1.0, length + 2)
+    smooth = (values[:-2] + 2.0 * values[1:-1] + values[2:]) / 4.0
+    return 128.0 + amplitude * smooth / np.max(np.abs(smooth))
+
+
+def glyph_plane(rng, height, width, ink, paper, top=1, cell=2):
+    """Random glyphs of bars and diagonals on a 5x7 grid of cells, 2-sample gaps."""
+    plane = np.full((height, width), float(paper))
+    pitch_x, pitch_y = 5 * cell + 2, 7 * cell + 2
+    for line_top in range(top, height, pitch_y):
+        for glyph_left in range(1, width, pitch_x):
+            grid = np.zeros((7, 5), bool)
+            for _ in range(rng.integers(2, 5)):
+                stroke = rng.integers(0, 4)
+                if stroke == 0:
+                    grid[rng.integers(0, 7), :] = True
+                elif stroke == 1:
+                    grid[:, rng.integers(0, 5)] = True
+                elif stroke == 2:
+                    for step in range(5):
+                        grid[step, step] = True
+                else:
+                    for step in range(5):
+                        grid[step + 2, 4 - step] = True
+            glyph = np.kron(grid, np.ones((cell, cell), bool))
+            bottom = min(height, line_top + glyph.shape[0])
+            right = min(width, glyph_left + glyph.shape[1])
+            region = plane[line_top:bottom, glyph_left:right]
+            region[glyph[:bottom - line_top, :right - glyph_left]] = ink
+    return plane
+
+
+def direction_patch(rng, kind, left, top, width, height):
+    rows, columns = np.mgrid[top:top + height, left:left + width]
+    if kind in DIRECTION_STEPS:
+        step_x, step_y = DIRECTION_STEPS[kind]
+        position = step_x * columns + step_y * rows
+        offset = position.min()
+        texture = line_texture(rng, int(position.max() - offset) + 1, 70.0)
+        return texture[position - offset]
+    if kind == 0:
+        vertical = line_texture(rng, width, 70.0)[columns - left]
+        horizontal = line_texture(rng, height, 70.0)[rows - top]
+        return np.where(columns % 16 < 8, vertical, horizontal)
+    if kind == 1:
+        return glyph_plane(rng, height, width, 30, 220)
+    return 60.0 + 0.8 * (columns - left) + 0.5 * (rows - top) + rng.normal(0.0, 0.7, rows.shape)
+
+
+def direction_luma(rng, width, height):
+    luma = np.zeros((height, width))
+    for region_row in range((height + 31) // 32):
+        for region_column in range((width + 31) // 32):
+            layout_row = DIRECTION_LAYOUT[region_row % len(DIRECTION_LAYOUT)]
+            kind = layout_row[region_column % len(layout_row)]
+            top, left = 32 * region_row, 32 * region_column
+            patch_height, patch_width = min(32, height - top), min(32, width - left)
+            luma[top:top + patch_height, left:left + patch_width] = direction_patch(
+                rng, kind, left, top, patch_width, patch_height)
+    return luma
+
+
+def flat_chroma(width, height, phase):
+    rows, columns = np.mgrid[0:height // 2, 0:width // 2].astype(np.float64)
+    return to_bytes(128.0 + 30.0 * np.sin(columns / 9.0 + phase) * np.cos(rows / 7.0 + phase))
+
+
+def shifted(plane, shift_x, shift_y):
+    height, width = plane.shape
+    y = np.clip(np.arange(height) + shift_y, 0, height - 1)
+    x = np.clip(np.arange(width) + shift_x, 0, width - 1)
+    return plane[np.ix_(y, x)]
+
+
+# Later frames pan by whole samples, and a diagonal set of macroblocks gets new
+# directional texture that the reference does not hold, so that intra 4x4
+# macroblocks sit beside inter ones
+def direction_sequence(args):
+    rng = np.random.default_rng(args.seed)
+    luma = direction_luma(rng, args.width, args.height)
+    cb, cr = flat_chroma(args.width, args.height, 0.3), flat_chroma(args.width, args.height, 1.9)
+    frames = [nv12(to_bytes(luma), cb, cr)]
+    for index in range(1, args.frames):
+        luma = shifted(luma, int(args.pan_x), int(args.pan_y))
+        current = luma.copy()
+        for row in range((args.height + 15) // 16):
+            for column in range((args.width + 15) // 16):
+                if (column + 2 * row + index) % 5 != 0:
+                    continue
+                top, left = 16 * row, 16 * column
+                patch_height, patch_width = min(16, args.height - top), min(16, args.width - left)
+                kind = int(rng.choice([0, 3, 4, 5, 6, 7, 8]))
+                current[top:top + patch_height, left:left + patch_width] = direction_patch(
+                    rng, kind, left, top, patch_width, patch_height)
+        frames.append(nv12(to_bytes(current), cb, cr))
+    return frames
+
+
+# Text that scrolls up by a few rows a frame, with some glyphs retyped in
+# place in every later frame
+def text_sequence(args):
+    rng = np.random.default_rng(args.seed)
+    scroll = int(args.pan_y)
+    page = glyph_plane(rng, args.height + scroll * args.frames, args.width, 30, 220)
+    cb, cr = flat_chroma(args.width, args.height, 0.7), flat_chroma(args.width, args.height, 2.3)
+    frames = []
+    for index in range(args.frames):
+        luma = page[scroll * index:scroll * index + args.height].copy()
+        if index > 0:
+            retyped = glyph_plane(rng, args.height, args.width, 30, 220, top=5)
+            for column in range(16 * index, args.width, 48):
+                luma[:, column:column + 12] = retyped[:, column:column + 12]
+        frames.append(nv12(to_bytes(luma), cb, cr))
+    return frames
+
+# -----------------------------------------------------------------------------
 # Command line
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="Write a synthetic raw NV12 sequence")
-    parser.add_argument("kind", choices=["camera", "edges", "skipintra", "noise"])
+    parser.add_argument("kind", choices=["camera", "edges", "skipintra", "noise", "directions", "text"])
     parser.add_argument("output")
     parser.add_argument("--width", type=int, required=True)
     parser.add_argument("--height", type=int, required=True)
@@ -184,7 +317,7 @@ def main():
             sys.exit("edge shifts must be even, so chroma moves by whole samples")
 
     generators = {"camera": camera_sequence, "edges": edge_sequence, "skipintra": skip_intra_sequence,
-                  "noise": noise_sequence}
+                  "noise": noise_sequence, "directions": direction_sequence, "text": text_sequence}
     frames = generators[args.kind](args)
     with open(args.output, "wb") as output:
         for frame in frames:
