@@ -80,19 +80,25 @@ follows:
 * ffmpeg decodes each run of frames from an IDR picture to the next abort,
   reset or size change with no message, and every decoded picture equals the
   model's and the design's reconstruction, cropped, byte for byte;
-* the harness parses every run down to its coded vectors with a CAVLC parser
-  of its own, and no vector leaves the range of the build (±SEARCH_RANGE_X by
-  ±32 samples). Where the bytes equal the model's, the parsed types and
-  vectors must equal the model's records, which checks the parser;
+* the harness parses every run down to its coded vectors and intra 4x4 modes
+  with a CAVLC parser of its own, and no vector leaves the range of the build
+  (±SEARCH_RANGE_X by ±32 samples). Where the bytes equal the model's, the
+  parsed types, vectors and intra 4x4 modes must equal the model's records,
+  which checks the parser;
 * no AXI burst leaves the buffers the case allocated;
 * the stimulus reaches the corner the case is named for, measured on the
   model's records (an I_PCM macroblock, blocks predicted from wholly outside
-  each picture edge, an early-skip macroblock followed by an intra one).
+  each picture edge, an early-skip macroblock followed by an intra one);
+* the parse of the design's own stream hits every intra 4x4 cover point that
+  the case needs (section 3.4).
 
 The model runs with the full form of the fractional search and without the
 intra 4x4 search, which is what the design builds today. Both options are set
 in ``dv/top/pav_top_build.h`` only. ``make test-top-cases-model`` runs every
 case on the model alone, with the model's bytes in place of the design's.
+The cases with intra 4x4 cover points run there with the intra 4x4 search
+built, whatever ``pav_top_build.h`` sets, so that their stimulus and the
+parser are checked before the design codes I_NxN.
 
 3.2 Sequences
 -------------
@@ -126,6 +132,10 @@ rotate_640x360       NumPy camera, seed 7                       5      (2.3, -1.
 edges_352x288        NumPy edge shifts, seed 11                 5      (±40, ±24), whole samples
 skipintra_320x192    NumPy static texture, seed 17              3      see the case below
 noise_64x48          NumPy uniform noise, seed 13               2      none
+directions_208x96    NumPy directional textures, seed 21        3      (2, 1), whole samples, and
+                                                                       new macroblocks
+text_184x58          NumPy glyphs, seed 23                      2      scroll by 4 rows, and
+                                                                       retyped glyphs
 ==================== ========================================== ====== ==========================
 
 Each frame of edges_352x288 is the previous frame moved by a whole-sample
@@ -142,10 +152,11 @@ test-top-encode``, default and 64-bit bus builds): stream headers, an early
 read and write error, a ring stall, a decode by ffmpeg and two short model
 comparisons (80x56 at QP 26 and 28, 120x64 at QP 30). The sequence cases are
 in the groups ``stream`` (``make test-top-stream-group``), ``corner`` (``make
-test-top-corner-group``) and ``robust`` (``make test-top-robust-group``).
+test-top-corner-group``), ``robust`` (``make test-top-robust-group``) and
+``intra4`` (``make test-top-intra4-group``, section 3.4).
 In the table below the cases named seq form the group stream,
 qp0_mandelbrot to far_off_edges form corner, and the rest form robust. ``make
-test-top-streams`` runs all three. Unless stated, the memory answers reads in 0 to
+test-top-streams`` runs all four groups. Unless stated, the memory answers reads in 0 to
 20 cycles with 10% back-pressure on every channel, and two jobs are queued
 ahead. The cases are listed in the following table.
 
@@ -195,7 +206,119 @@ picture does not change. The left macroblock is a skip candidate, and the
 replaced one is predicted best by intra 16x16 horizontal prediction from the
 left neighbour's source samples, which the source buffer must still hold.
 
-3.4 Measurements
+3.4 Intra 4x4 cases
+-------------------
+
+The cases of the group ``intra4`` code I and P pictures whose content is
+predicted best by intra 4x4 prediction, and check them as in section 3.1
+(bit-exact stream and reconstruction, ffmpeg decode, parser against the
+model). They use the two sequences described below.
+
+directions_208x96 is 13 macroblocks wide, which is not a multiple of 32
+samples. Its first frame is divided into regions of 2x2 macroblocks. Each
+region holds one of nine kinds of content, laid out so that the directions
+that need the top samples meet the left picture edge and the last column,
+and those that need only the left samples meet the top edge. Six kinds are a
+fine one-dimensional texture ``f(a * x + b * y)`` of random smoothed values
+with an amplitude of ±70, which only one 4x4 mode predicts well. The other
+three are vertical stripes beside horizontal stripes in every macroblock,
+glyphs, and a smooth ramp that intra 16x16 codes best. The kinds are listed
+in the following table.
+
+==== =============================== ===============================
+Kind Content                         Mode it favours
+==== =============================== ===============================
+0    stripes, left half vertical,    vertical (0), horizontal (1)
+     right half horizontal
+1    glyphs                          vertical, horizontal, DC (2)
+2    ramp with noise of 0.7          intra 16x16 (a non-I_NxN
+                                     neighbour)
+3    ``f(x + y)``                    diagonal down-left (3)
+4    ``f(x - y)``                    diagonal down-right (4)
+5    ``f(2x - y)``                   vertical-right (5)
+6    ``f(2y - x)``                   horizontal-down (6)
+7    ``f(2x + y)``                   vertical-left (7)
+8    ``f(x + 2y)``                   horizontal-up (8)
+==== =============================== ===============================
+
+The regions of the three region rows are of the kinds 8 0 3 4 5 6 7, 3 1 2 8
+0 1 3 and 7 4 5 6 2 8 7. Each later frame is the previous one moved by (2, 1)
+samples with the edges repeated, and every fifth macroblock on a diagonal
+gets new texture of a random directional kind, which the reference does not
+hold. These macroblocks are coded as I_NxN beside inter ones.
+
+text_184x58 has a width and a height that are not multiples of 16, so both
+edges are cropped. It holds dark glyphs on a light background, made of bars and
+diagonals on a grid of 5x7 cells of 2x2 samples, two samples apart. The
+second frame scrolls the page up by 4 rows, and bands 12 samples wide, every
+48 samples, are retyped with new glyphs.
+
+The cases are given in the following table. The memory timing is that of
+section 3.3.
+
+======================== =================== ====== =================================
+Case                     Sequence            Frames QP_I, QP_P
+======================== =================== ====== =================================
+intra4_directions_208x96 directions_208x96   3      24, 26
+intra4_directions_qp6    directions_208x96   2      6, 8 (large levels, level clip)
+intra4_text_184x58       text_184x58         2      26, 28
+======================== =================== ====== =================================
+
+The parser reads prev_intra4x4_pred_mode_flag and rem_intra4x4_pred_mode of
+every block and derives Intra4x4PredMode by clause 8.3.1.1 of the standard,
+from the modes it has already derived. A block whose neighbour A or B lies
+outside the picture is predicted as DC, and a neighbour that is not I_NxN
+counts as DC. A mode that needs samples outside the picture (clause 8.3.1.2)
+is a parse error. Where the bytes equal the model's, every parsed mode must
+equal the mode in the model's macroblock record, and where they differ the
+first differing mode is reported with its flag, remainder and predicted mode.
+
+The cover points are taken from the parse of the design's own stream. They
+are given in the following table, in which a block is named by
+luma4x4BlkIdx and the top-right samples are used by modes 3 and 7.
+
+========================= ==========================================================
+Cover point               Hit by a block of an I_NxN macroblock
+========================= ==========================================================
+mode_NAME                 coded with the mode NAME, one point for each of vertical,
+                          horizontal, dc, diagonal_down_left, diagonal_down_right,
+                          vertical_right, horizontal_down, vertical_left and
+                          horizontal_up
+predicted_flag            prev_intra4x4_pred_mode_flag is 1
+remainder_below           flag 0, rem_intra4x4_pred_mode below the predicted mode
+remainder_above           flag 0, rem_intra4x4_pred_mode at or above the predicted mode
+predicted_inside          A and B are blocks of the same macroblock
+predicted_left_macroblock A is in the left I_NxN macroblock, B is intra 4x4 too, and
+                          the predicted mode is the mode of A
+predicted_top_macroblock  B is in the I_NxN macroblock above, A is intra 4x4 too,
+                          and the predicted mode is the mode of B
+predicted_unavailable     A or B is outside the picture, so the prediction is DC
+predicted_other_intra     A and B are in the picture, one in an I_16x16 or I_PCM
+                          macroblock
+predicted_inter           A and B are in the picture, one in an inter macroblock
+top_right_block_N         block N coded with mode 3 or 7, one point for each of the
+                          blocks 3, 7, 11, 13 and 15, whose top-right samples are
+                          never available
+top_right_last_column     block 5 of a macroblock in the last column below the first
+                          row, coded with mode 3 or 7
+top_edge                  a block on the top picture edge, not the first block,
+                          coded with mode 1 or 8
+left_edge                 a block on the left picture edge, not the first block,
+                          coded with mode 0, 3 or 7
+========================= ==========================================================
+
+A cover point that a case needs and does not hit fails the case. The two
+directions cases need every point. intra4_text_184x58 needs every point
+except predicted_other_intra and top_right_last_column, because it has no
+smooth area and its last column holds 8 samples repeated.
+``make test-top-cases-model`` fails when a cover point is needed by no case.
+
+The design codes no I_NxN macroblock yet, and the model is built to match, so
+the three cases are listed in ``dv/top/known_failures.tsv``. They leave the
+list when the design codes I_NxN and the intra 4x4 option of
+``pav_top_build.h`` is set.
+
+3.5 Measurements
 ----------------
 
 ``make test-top-measure`` runs the group ``measure``. Each case prints a line
@@ -222,7 +345,7 @@ into every instance of ``pav_clk_gate`` and reports its instance path and
 counts through DPI-C. Every gate is printed, and a unit without a gate fails
 the case.
 
-3.5 Known failures
+3.6 Known failures
 ------------------
 
 ``dv/top/known_failures.tsv`` lists the top-level cases that are expected to
@@ -230,7 +353,7 @@ fail, each with its reason. The harness reports a listed case that fails as
 KNOWN and does not fail the run, and reports a listed case that passes so
 that its line can be removed.
 
-3.6 Cases not yet written
+3.7 Cases not yet written
 -------------------------
 
 The following cases of the encoder specification have no top-level test yet.

@@ -148,8 +148,14 @@ void add_intra4_cases(std::vector<StreamCase>& cases) {
   directions.needs.cover = intra4x4_cover_points();
   cases.push_back(directions);
 
-  StreamCase text = make_case("intra4_text_184x64", "intra4",
-                              with_qp(sequence_jobs("text_184x64", 2), qp(26, 28, 0, 51)));
+  // Large levels of intra 4x4 residual, up to the level clip of CAVLC
+  StreamCase low_qp = make_case("intra4_directions_qp6", "intra4",
+                                with_qp(sequence_jobs("directions_208x96", 2), qp(6, 8, 0, 51)));
+  low_qp.needs.cover = intra4x4_cover_points();
+  cases.push_back(low_qp);
+
+  StreamCase text = make_case("intra4_text_184x58", "intra4",
+                              with_qp(sequence_jobs("text_184x58", 2), qp(26, 28, 0, 51)));
   // A flat ramp and a last column cropped to eight samples are not in the text
   for (const std::string& point : intra4x4_cover_points()) {
     if (point != "predicted_other_intra" && point != "top_right_last_column") text.needs.cover.push_back(point);

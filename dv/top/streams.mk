@@ -6,7 +6,7 @@ CASES_DIR      := dv/tests/cases
 CASES_OUT      := $(BUILD)/cases
 STREAM_CASES   := testsrc_352x288 testsrc2_640x360 testsrc2_1920x1080 smptebars_250x134 \
                   smptebars_640x360 mandelbrot_352x288 pan_352x288 pan_302x170 rotate_640x360 \
-                  edges_352x288 skipintra_320x192 noise_64x48 directions_208x96 text_184x64
+                  edges_352x288 skipintra_320x192 noise_64x48 directions_208x96 text_184x58
 STREAM_FILES   := $(addprefix $(CASES_OUT)/,$(addsuffix .nv12,$(STREAM_CASES)))
 STREAM_CPP     := dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp dv/top/pav_top_cover.cpp \
                   dv/top/pav_top_stream_run.cpp \

@@ -45,6 +45,6 @@ case $name in
   noise_64x48)         synth noise --width 64 --height 48 --frames 2 --seed 13 ;;
   directions_208x96)   synth directions --width 208 --height 96 --frames 3 --seed 21 \
                          --pan-x 2 --pan-y 1 ;;
-  text_184x64)         synth text --width 184 --height 64 --frames 2 --seed 23 --pan-y 4 ;;
+  text_184x58)         synth text --width 184 --height 58 --frames 2 --seed 23 --pan-y 4 ;;
   *) echo "pav_cases.sh: no sequence named $name" >&2; exit 1 ;;
 esac

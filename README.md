@@ -249,7 +249,7 @@ Each line gives an open point and its reason.
     selected), but no equivalence proof has been run and both waivers are
     used. They are listed in `dv/mutants/known.tsv`. M30 is proved
     equivalent (`make prove-m30`).
-14. The test plan cases of section 3.6 are not written: the colour change
+14. The test plan cases of section 3.7 are not written: the colour change
     at equal luma and the one-sample stripes under a half-sample skip
     vector, CABAC I_PCM at QP 0, and the two CBR cases. The top-level harness
     runs one seed per case.
