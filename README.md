@@ -76,7 +76,7 @@ router, the simulator and the equivalence checker are kept in `tools/`.
 The top-level tests of `make test` are `test-top` (registers, queues,
 interrupt, resets and races), `test-top-encode` (short encodes against the
 model at the default and the 64-bit bus build), `test-top-streams` (the
-sequence, corner and robustness cases of `doc/test_plan.rst`),
+sequence, corner, robustness and intra 4x4 cases of `doc/test_plan.rst`),
 `test-top-cases-model` (the same cases on the model alone) and
 `test-top-measure` (the figures of the requirements). Their sequences are
 generated into `build/cases` by the scripts in `dv/tests/cases`. Top-level
@@ -256,3 +256,10 @@ Each line gives an open point and its reason.
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
+17. The three intra 4x4 cases of `make test-top-streams`
+    (`intra4_directions_208x96`, `intra4_directions_qp6` and
+    `intra4_text_184x58`) fail and are listed in `dv/top/known_failures.tsv`.
+    The design codes no I_NxN macroblock, so their streams hit none of the
+    intra 4x4 cover points of the test plan. `make test-top-cases-model`
+    codes the same cases with the model's intra 4x4 search, and there they
+    pass.
