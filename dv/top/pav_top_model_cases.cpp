@@ -9,7 +9,6 @@
 #include <string>
 #include <vector>
 
-#include "pav_top_build.h"
 #include "pav_top_cover.h"
 #include "pav_top_streams.h"
 
@@ -18,14 +17,10 @@ namespace {
 using namespace pav_top;
 
 // The same frames, aborts and resets as the design run, with the model's
-// bytes standing in for the design's. A case with intra 4x4 cover points is
-// coded with the intra 4x4 search built, whatever the design builds, so that
-// its stimulus is checked on its own.
+// bytes standing in for the design's
 std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, const std::string& folder) {
-  std::vector<std::string> errors;
-  pav_model::BuildOptions  options = top_build_options(search_range_x);
-  if (!entry.needs.cover.empty()) options.intra4x4_search = true;
-  ModelStream                         model(options);
+  std::vector<std::string>            errors;
+  ModelStream                         model(search_range_x);
   std::vector<pav_model::FrameResult> results;
   std::vector<JobSpec>                coded_jobs;
   std::vector<CodedFrame>             frames;
@@ -72,7 +67,7 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
   for (const std::string& line : unmet_cover(entry.needs, cover_hit)) errors.push_back(line);
 
   // Macroblock types of the P pictures, to show what each case exercises
-  size_t total = 0, early = 0, skip = 0, intra = 0, intra4 = 0, pcm = 0, intra4_all = 0;
+  size_t total = 0, early = 0, skip = 0, intra = 0, intra4 = 0, intra4_all = 0, pcm = 0;
   for (const pav_model::FrameResult& frame : results) {
     for (const pav_model::MbRecord& record : frame.macroblocks) {
       if (frame.type == pav_model::FrameType::P) {
@@ -82,13 +77,13 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
         intra += record.type == pav_model::MbType::I_16X16;
         intra4 += record.type == pav_model::MbType::I_4X4;
       }
-      pcm += record.type == pav_model::MbType::I_PCM;
       intra4_all += record.type == pav_model::MbType::I_4X4;
+      pcm += record.type == pav_model::MbType::I_PCM;
     }
   }
-  std::printf("    %zu P macroblocks: %zu early skip, %zu P_Skip, %zu I_16x16, %zu I_NxN; %zu I_PCM and %zu "
-              "I_NxN in all\n",
-              total, early, skip, intra, intra4, pcm, intra4_all);
+  std::printf("    %zu P macroblocks: %zu early skip, %zu P_Skip, %zu I_16x16, %zu I_NxN; %zu I_NxN and "
+              "%zu I_PCM in all\n",
+              total, early, skip, intra, intra4, intra4_all, pcm);
   if (!entry.needs.cover.empty()) {
     std::printf("    %zu of %zu cover points hit\n", entry.needs.cover.size() - unmet_cover(entry.needs, cover_hit).size(),
                 entry.needs.cover.size());

@@ -247,8 +247,6 @@ pav_model::Picture to_model_picture(const Nv12& frame) {
 
 ModelStream::ModelStream(int search_range_x) : encoder_(top_build_options(search_range_x)) {}
 
-ModelStream::ModelStream(const pav_model::BuildOptions& options) : encoder_(options) {}
-
 void ModelStream::reset() {
   encoder_.reset();
   have_reference_ = false;

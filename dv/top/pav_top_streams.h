@@ -93,7 +93,6 @@ pav_model::JobRegisters job_registers(const JobSpec& job);
 class ModelStream {
  public:
   explicit ModelStream(int search_range_x);
-  explicit ModelStream(const pav_model::BuildOptions& options);
   pav_model::FrameResult encode(const JobSpec& job, const Nv12& source);
   void                   abort_last() { encoder_.mark_aborted(); }
   void                   reset();

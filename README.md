@@ -83,7 +83,9 @@ generated into `build/cases` by the scripts in `dv/tests/cases`. Top-level
 tests that are expected to fail are listed with their reasons in
 `dv/top/known_failures.tsv`. The harness reports a listed test that fails as
 KNOWN without failing the run, reports a listed test that passes so that its
-line can be removed, and fails on any other failure.
+line can be removed, and fails on any other failure. The model tests keep
+their expected failures in `dv/model/known_failures.tsv` and treat them the
+same way.
 
 Testbenches compile through ccache, with the cache in `build/ccache`. A
 mutant copy compiles through the cache of the tree that made it, so it
@@ -127,6 +129,15 @@ streams at 0 and 60 cycles of read latency with back-pressure, and an
 early-skip macroblock followed by an intra one. The harness runs each case on
 one seed.
 
+Intra 4x4 macroblocks (I_NxN) are coded in I and P pictures. The intra
+search chooses the sixteen modes and `J_I4` in S2, mode decision weighs
+`J_I4` against the other types, and the transform repeats the prediction
+block by block from the final reconstruction, nine cycles per block. The
+transform keeps the final modes of the row above in a line buffer of its own,
+from which it forms the prediction-mode syntax and which the intra search
+reads for its own predicted modes. The top-level harness runs the model with
+its intra 4x4 search, so every top-level comparison includes I_NxN.
+
 The following table gives the state of each part.
 
 | Part | State | Own test |
@@ -136,16 +147,18 @@ The following table gives the state of each part.
 | Search window cache | built | `make test-wcache` |
 | Integer motion estimation | built | `make test-ime` |
 | Fractional motion estimation | full form, 49 quarter-sample candidates per partition | `make test-fme` |
-| Intra search | 16x16 and chroma modes | `make test-intra` |
-| Mode decision | built, without I_NxN and without forced-mode inputs | `make test-md` |
+| Intra search | 16x16, chroma and 4x4 modes | `make test-intra` |
+| Mode decision | built, without forced-mode inputs | `make test-md` |
 | Motion compensation | built | `make test-mc` |
-| Transform, quantization, reconstruction | built with the CAVLC length and the I_PCM re-coding, without intra 4x4 | `make test-tq` |
+| Transform, quantization, reconstruction | built with the CAVLC length, the I_PCM re-coding and the intra 4x4 loop | `make test-tq` |
 | Deblocking and reconstruction writer | built | `make test-dbk` |
 | Entropy coder (CAVLC), headers, ring writer | built | `make test-ec` |
+| CABAC arithmetic coder and context store | built, not yet instantiated by the entropy coder | `make test-ec-cabac` |
+| CABAC binarizer | built, not yet instantiated in the entropy coder | `make test-ec-cabac-bin` |
 | Rate control | fixed QP only | through the top-level tests |
-| Whole encoder, I and P pictures, CAVLC | built | `make test-top-encode`, `make test-top-streams` |
-| CABAC, intra 4x4, CBR and VBR, column refresh | specified, not built | none |
-| Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac` |
+| Whole encoder, I and P pictures, CAVLC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
+| CABAC slice data in the entropy coder, CBR and VBR, column refresh | specified, not built | none |
+| Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac`, `make test-model-rate` |
 
 ## Measured results
 
@@ -158,19 +171,22 @@ per unit in `tools/README.rst`.
 
 | Measure | Target | Result | Make target |
 |---|---|---|---|
-| Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 369.6 cycles (missed) | `make test-top-measure` |
+| Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 361.3 cycles (missed) | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
-| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 37.0%, fractional search 34.4%, intra search 14.0%, transform 51.8% (three missed) | `make test-top-measure` |
+| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 22.8%, fractional search 0.0%, intra search 0.8%, transform 46.4% (two missed) | `make test-top-measure` |
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 302 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
-| Intra search, S2 | 340 cycles | 157 cycles, 216 with port stalls | `make test-intra` |
-| Transform and reconstruction, S3 | 340 cycles | 214 (intra 16x16 and I_PCM re-coding), 170 (inter), at QP 0 to 3 | `make test-tq` |
+| Intra search with intra 4x4, S2 | 340 cycles | 306 cycles at 1-cycle ports, 310 at 1 to 2 cycles with 10% stalls, 385 with up to 92% stalls | `make test-intra` |
+| Transform and reconstruction, S3 | 340 cycles | 295 (intra 4x4, also with I_PCM re-coding), 214 (intra 16x16), 170 (inter), at QP 0 to 3 | `make test-tq` |
 | Motion compensation, S3 | inside 340 cycles | 87 cycles from decision to done | `make test-mc` |
 | Deblocking, S4 | 300 cycles | 255 cycles | `make test-dbk` |
+| CABAC coder rate without output stalls | one bin per cycle | 20,000 bins in 20,000 cycles | `make test-ec-cabac` |
+| CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, transform) and 0.03 ns (integer search), not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (transform with intra 4x4) and 0.03 ns (integer search), 0.09 ns for mode decision and 0.10 ns for the intra search after intra 4x4, the other units not repeated on the merged tree. The CABAC coder on its own meets it with 0.24 ns | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec-cabac` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
+| One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -1.96% worst (CAVLC), -2.87% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
 | Formal proofs | every proof passes | 6 of 6 pass, 4 unbounded and 2 bounded (depths in the test plan) | `make formal` |
 | Wall time of `make check` from a clean clone, 8 cores | 10 minutes | 8 min 51 s and 11 min 8 s of wall time in two runs (54 and 67 min of CPU time), so the aim is not always met | `.ci/run` |
 
@@ -186,15 +202,17 @@ Each line gives an open point and its reason.
    compensation gave 352.6 cycles in a trial, but it raises the integer
    search's read latency above the profile that `make test-ime` uses, so the
    profile and the integer search budget must be measured again first.
-2. The clock enables of the integer search, the fractional search and the
-   transform miss the 20% target on the static scene
-   (`measure_static_enables`, listed). Many macroblocks of that scene are
-   searched rather than early-skipped, the transform fetches its six source
-   strips one after another, and the integer search keeps its gate open
-   while it waits in the skip check.
-3. CABAC, intra 4x4, CBR and VBR rate control, macroblock QP variation,
-   filler, the frame bit limit and column refresh are specified in
-   `doc/encoder.rst` and modelled in `dv/model`, but not built in the RTL.
+2. The clock enables of the integer search and the transform miss the 20%
+   target on the static scene (`measure_static_enables`, listed). Every P
+   macroblock of that scene is early-skipped, but the transform fetches its
+   six source strips one after another, and the integer search keeps its
+   gate open while it waits in the skip check.
+3. The CABAC slice data path of the entropy coder, CBR and VBR rate
+   control, macroblock QP variation, filler, the frame bit limit and
+   column refresh are specified in `doc/encoder.rst` and modelled in
+   `dv/model`, but not built in the RTL. The CABAC binarizer and arithmetic
+   coder are built and tested on their own, and the entropy coder does not
+   instantiate them yet.
    Mode decision has no inputs for forced modes yet.
 4. The model's CABAC streams decode with ffmpeg to the model's
    reconstruction (`make test-model-ffmpeg-cabac`), but only for I slices
@@ -208,10 +226,14 @@ Each line gives an open point and its reason.
    -1..2 in a P picture) counts more than 96 bits, and a forced P_Skip that
    is the last macroblock counts 16. The rule is kept until rate control is
    revised for CABAC.
-6. With the CBR rules of the specification, the model forces many P_Skip
-   pictures at low rates once the one-second history is full (for example 8
-   to 11 of 60 pictures at 320x240 and 0.5 Mbit/s), although the ±5% windows
-   hold.
+6. CBR holds the one-second band by the picture targets, the frame and
+   macroblock QP and filler, and forces macroblocks only against CPB
+   underflow (`doc/encoder.rst` sections 9.4 and 9.5). At a scene cut the
+   band is exceeded for up to one second: +39.7% for a detailed scene after
+   a static one at 320x240 and 300 kbit/s (`make test-model-rate`, a case
+   that checks the CPB only). At 5 pictures per second an IDR picture of a
+   period of 12 exceeds the band by 6.8% (`make test-model-ffmpeg`, case
+   `cbr_128x96`, listed in `dv/model/known_failures.tsv`).
 7. The window banks grant the integer search port first, then motion
    compensation and the fractional search. With every reader at full rate
    (`make test-wcache`), motion compensation and fractional search reads wait
@@ -219,15 +241,18 @@ Each line gives an open point and its reason.
    motion compensation unit tests do not run at that profile. The profile
    that `make test-ime` uses was measured with testbench readers, not with
    the real units.
-8. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
-   transform, 0.03 ns for the integer search, 0.12 ns for the window cache.
+8. The setup margins at 96 MHz are small: 0.01 ns for the transform, 0.03 ns
+   for the integer search, 0.09 ns for mode decision, 0.10 ns for the intra
+   search and 0.12 ns for the window cache.
 9. The synthesis warning check of `make synth` waives reads past the end of
    an array in the window cache (4), the integer search (4) and the
    transform (1), and constant register bits in those units and the
    fractional search, listed in `tools/synth_waivers.tsv` as not fixed yet.
    `make synth` was last run unit by unit before the final merges of the
    window cache, integer search, transform and mode decision changes, and
-   has not been repeated on the merged tree.
+   has not been repeated on the merged tree. Only the intra search, mode
+   decision and the transform were synthesized again after intra 4x4
+   (`make synth-intra`, `make synth-md`, `make synth-tq`).
 10. The transform has no search-range parameter and asserts no range on the
     decision vectors. Mode decision, motion compensation, the integer search
     and the fractional search assert the configured range.
@@ -247,19 +272,42 @@ Each line gives an open point and its reason.
     candidate row selection match a row that is only reached while no row is
     selected), but no equivalence proof has been run and both waivers are
     used. They are listed in `dv/mutants/known.tsv`. M30 is proved
-    equivalent (`make prove-m30`).
-14. The test plan cases of section 3.7 are not written: the colour change
-    at equal luma and the one-sample stripes under a half-sample skip
-    vector, CABAC I_PCM at QP 0, and the two CBR cases. The top-level harness
-    runs one seed per case.
+    equivalent (`make prove-m30`), and so is M47 (`make prove-m47`). M50
+    survives `make test-ec-cabac`: it makes the CABAC coder's leading-zero
+    loop read one bit past the end of the range, which Verilator reads as
+    0, so only a four-state run could show it. It is listed in
+    `dv/mutants/known.tsv` as well.
+14. The top-level cases of section 3.7 of the test plan are not written: the
+    colour change at equal luma and the one-sample stripes under a
+    half-sample skip vector, CABAC I_PCM at QP 0, and the two CBR cases
+    (these two run on the model in `make test-model-rate`). The top-level
+    harness runs one seed per case.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
-17. The three intra 4x4 cases of `make test-top-streams`
-    (`intra4_directions_208x96`, `intra4_directions_qp6` and
-    `intra4_text_184x58`) fail and are listed in `dv/top/known_failures.tsv`.
-    The design codes no I_NxN macroblock, so their streams hit none of the
-    intra 4x4 cover points of the test plan. `make test-top-cases-model`
-    codes the same cases with the model's intra 4x4 search, and there they
-    pass.
+17. The CABAC coder forwards an ELEM_MB_END mark once every bit written
+    before it (clause 9.3.4.2 PutBit order) has left, so a bit count taken at
+    the mark counts written bits. `bits(k)` of `doc/encoder.rst` section 9.2
+    counts renormalization shifts instead. The two differ by the outstanding
+    bits, by the first bit of each engine start, which is never written, and
+    by the three bits that end a flush. The entropy coder must derive
+    `bits(k)` another way before rate control other than fixed QP runs under
+    CABAC.
+18. Deliberate test bugs M71, M78 and M81 of `dv/mutants/table.tsv` survive
+    `make test-intra`, `make test-tq` and `make test-md`. M71 adds a loop
+    pass that writes past the source block of the intra 4x4 search, and M78
+    writes a fifth left mode that does not exist. Simulation drops both
+    writes, so both look equivalent. M81 keeps the cost pipeline of mode
+    decision from clearing on an abort, which no test shows, because the
+    pipeline empties itself within five cycles and the testbench starts no
+    macroblock that soon after an abort. No equivalence proof has been run
+    for any of them and both waivers are used. They are listed in
+    `dv/mutants/known.tsv`.
+19. `rtl/tq/pav_tq.sv` holds about 680 lines of logic since the intra 4x4
+    loop was added, past the 600-line split of the house style. Its sequencer
+    has not been split out yet.
+20. The cover points of the intra 4x4 search checker (`pav_intra4_chk`) were
+    not collected, because `make coverage` has not been run since the merge.
+    The transform has no cover points for its intra 4x4 loop, and
+    `make test-tq` counts the same cases from its expected results instead.
