@@ -39,7 +39,12 @@ The findings are listed in the following table.
        identical bytes. The sequence cases, I and P pictures up to 1920x1080,
        are bit-exact against the model, but no case checks that plane mode
        away from column 0 or a last-column predictor from D occurs in them.
-       The interlock order is checked by test-ctrl.
+       The interlock order is checked by test-ctrl. The final intra 4x4
+       modes that S3 keeps for the intra search of the next row are entries
+       of the same kind. intra4_directions_208x96 of make test-top-streams
+       codes I and P pictures at the same four memory timings with identical
+       bytes, and its stream must hold blocks whose predicted mode comes from
+       the I_NxN macroblock above (cover point predicted_top_macroblock).
    * - R2
      - The source fetch read whole macroblock rows past the picture, so a
        tightly allocated buffer returned DECERR, and an IDR picture that

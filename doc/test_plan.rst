@@ -293,7 +293,10 @@ second frame scrolls the page up by 4 rows, and bands 12 samples wide, every
 48 samples, are retyped with new glyphs.
 
 The cases are given in the following table. The memory timing is that of
-section 3.3.
+section 3.3. intra4_directions_208x96 is coded again at the three timings of
+timing_invariance and must give the same bytes and reconstruction each time,
+because the final modes of the row above reach the intra search through a
+line buffer.
 
 ======================== =================== ====== =================================
 Case                     Sequence            Frames QP_I, QP_P
