@@ -136,7 +136,13 @@ block by block from the final reconstruction, nine cycles per block. The
 transform keeps the final modes of the row above in a line buffer of its own,
 from which it forms the prediction-mode syntax and which the intra search
 reads for its own predicted modes. The top-level harness runs the model with
-its intra 4x4 search, so every top-level comparison includes I_NxN.
+its intra 4x4 search, so every top-level comparison includes I_NxN. The
+harness's own CAVLC parser derives the mode of every 4x4 block from the
+coded flag and remainder, and the intra 4x4 cases (directional textures of
+every mode, stripes, glyphs, 208 and 184 samples wide, I_NxN beside inter
+macroblocks in P pictures, QP 6) must hit every cover point of the mode
+prediction and of the sample availability at the picture edges in the
+design's own stream.
 
 The following table gives the state of each part.
 
