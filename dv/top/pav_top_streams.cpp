@@ -145,7 +145,7 @@ void add_robust_cases(std::vector<StreamCase>& cases) {
 void add_intra4_cases(std::vector<StreamCase>& cases) {
   StreamCase directions = make_case("intra4_directions_208x96", "intra4",
                                     with_qp(sequence_jobs("directions_208x96", 3), qp(24, 26, 0, 51)));
-  directions.needs.cover   = intra4x4_cover_points();
+  directions.needs.cover  = intra4x4_cover_points();
   directions.timing_sweep = true;
   cases.push_back(directions);
 
