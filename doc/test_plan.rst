@@ -281,10 +281,11 @@ Kind Content                         Mode it favours
 ==== =============================== ===============================
 
 The regions of the three region rows are of the kinds 8 0 3 4 5 6 7, 3 1 2 8
-0 1 3 and 7 4 5 6 2 8 7. Each later frame is the previous one moved by (2, 1)
+0 1 3 and 7 4 5 6 2 8 7. Frame n is the first frame moved by n times (2, 1)
 samples with the edges repeated, and every fifth macroblock on a diagonal
-gets new texture of a random directional kind, which the reference does not
-hold. These macroblocks are coded as I_NxN beside inter ones.
+gets new content of kind 0 or of one of the six textures, chosen at random,
+which the reference does not hold. These macroblocks are coded as I_NxN
+beside inter ones.
 
 text_184x58 has a width and a height that are not multiples of 16, so both
 edges are cropped. It holds dark glyphs on a light background, made of bars and
