@@ -2,11 +2,14 @@
 // pav_top_model_cases.cpp
 // Top-level sequence cases run on the model alone
 // -----------------------------------------------------------------------------
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <set>
 #include <string>
 #include <vector>
 
+#include "pav_top_cover.h"
 #include "pav_top_streams.h"
 
 namespace {
@@ -55,10 +58,13 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
     frames[index].bytes = &results[index].bytes;
   }
 
-  for (const std::string& line : check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x)) {
+  std::set<std::string> cover_hit;
+  for (const std::string& line :
+       check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x, cover_hit)) {
     errors.push_back(line);
   }
   for (const std::string& line : unmet_needs(entry.needs, results, coded_jobs)) errors.push_back(line);
+  for (const std::string& line : unmet_cover(entry.needs, cover_hit)) errors.push_back(line);
 
   // Macroblock types of the P pictures, to show what each case exercises
   size_t total = 0, early = 0, skip = 0, intra = 0, intra4 = 0, intra4_all = 0, pcm = 0;
@@ -78,6 +84,10 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
   std::printf("    %zu P macroblocks: %zu early skip, %zu P_Skip, %zu I_16x16, %zu I_NxN; %zu I_NxN and "
               "%zu I_PCM in all\n",
               total, early, skip, intra, intra4, intra4_all, pcm);
+  if (!entry.needs.cover.empty()) {
+    std::printf("    %zu of %zu cover points hit\n", entry.needs.cover.size() - unmet_cover(entry.needs, cover_hit).size(),
+                entry.needs.cover.size());
+  }
   return errors;
 }
 
@@ -95,7 +105,22 @@ int main(int argc, char** argv) {
     entry.jobs  = sequence_jobs(sequence, sequence[0] == 'r' ? 5 : 6);
     cases.push_back(entry);
   }
+
+  // Every cover point must be needed by some case
+  std::set<std::string> needed;
+  for (const StreamCase& entry : cases) needed.insert(entry.needs.cover.begin(), entry.needs.cover.end());
+  for (const std::string& point : intra4x4_cover_points()) {
+    if (needed.count(point) != 0) continue;
+    std::printf("  fail cover point %s is needed by no case\n", point.c_str());
+    failed.push_back(point);
+  }
+
+  // Further arguments select cases by name
+  std::set<std::string> selected(argv + std::min(argc, 2), argv + argc);
+  size_t                count = 0;
   for (const StreamCase& entry : cases) {
+    if (!selected.empty() && selected.count(entry.name) == 0) continue;
+    ++count;
     std::printf("  run  %s\n", entry.name.c_str());
     std::vector<std::string> errors = run_case(entry, range, folder);
     std::printf("  %s %s\n", errors.empty() ? "pass" : "fail", entry.name.c_str());
@@ -103,8 +128,12 @@ int main(int argc, char** argv) {
     std::fflush(stdout);
     if (!errors.empty()) failed.push_back(entry.name);
   }
+  if (!selected.empty() && count != selected.size()) {
+    std::printf("  fail an argument names no case\n");
+    failed.push_back("selection");
+  }
   if (failed.empty()) {
-    std::printf("PASS top cases on the model, %zu cases\n", cases.size());
+    std::printf("PASS top cases on the model, %zu cases\n", count);
     return 0;
   }
   std::string list;

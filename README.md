@@ -76,7 +76,7 @@ router, the simulator and the equivalence checker are kept in `tools/`.
 The top-level tests of `make test` are `test-top` (registers, queues,
 interrupt, resets and races), `test-top-encode` (short encodes against the
 model at the default and the 64-bit bus build), `test-top-streams` (the
-sequence, corner and robustness cases of `doc/test_plan.rst`),
+sequence, corner, robustness and intra 4x4 cases of `doc/test_plan.rst`),
 `test-top-cases-model` (the same cases on the model alone) and
 `test-top-measure` (the figures of the requirements). Their sequences are
 generated into `build/cases` by the scripts in `dv/tests/cases`. Top-level
@@ -136,7 +136,13 @@ block by block from the final reconstruction, nine cycles per block. The
 transform keeps the final modes of the row above in a line buffer of its own,
 from which it forms the prediction-mode syntax and which the intra search
 reads for its own predicted modes. The top-level harness runs the model with
-its intra 4x4 search, so every top-level comparison includes I_NxN.
+its intra 4x4 search, so every top-level comparison includes I_NxN. The
+harness's own CAVLC parser derives the mode of every 4x4 block from the
+coded flag and remainder, and the intra 4x4 cases (directional textures of
+every mode, stripes, glyphs, 208 and 184 samples wide, I_NxN beside inter
+macroblocks in P pictures, QP 6) must hit every cover point of the mode
+prediction and of the sample availability at the picture edges in the
+design's own stream.
 
 The following table gives the state of each part.
 
@@ -279,7 +285,7 @@ Each line gives an open point and its reason.
     CABAC slice end, and a raw element leaves only as many bytes as its
     length, so it looks equivalent by reading. No proof has been run, and it
     is listed in `dv/mutants/known.tsv`.
-14. The top-level cases of section 3.6 of the test plan are not written: the
+14. The top-level cases of section 3.7 of the test plan are not written: the
     colour change at equal luma and the one-sample stripes under a
     half-sample skip vector, CABAC I_PCM at QP 0, and the two CBR cases
     (these two run on the model in `make test-model-rate`). The top-level
