@@ -2,6 +2,7 @@
 // pav_top_model_cases.cpp
 // Top-level sequence cases run on the model alone
 // -----------------------------------------------------------------------------
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <string>
@@ -92,7 +93,10 @@ int main(int argc, char** argv) {
     entry.jobs  = sequence_jobs(sequence, sequence[0] == 'r' ? 5 : 6);
     cases.push_back(entry);
   }
+  // Case names after the folder select cases
+  std::vector<std::string> wanted(argv + std::min(argc, 2), argv + argc);
   for (const StreamCase& entry : cases) {
+    if (!wanted.empty() && std::find(wanted.begin(), wanted.end(), entry.name) == wanted.end()) continue;
     std::printf("  run  %s\n", entry.name.c_str());
     std::vector<std::string> errors = run_case(entry, range, folder);
     std::printf("  %s %s\n", errors.empty() ? "pass" : "fail", entry.name.c_str());

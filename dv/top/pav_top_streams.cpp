@@ -90,6 +90,17 @@ void add_stream_cases(std::vector<StreamCase>& cases) {
                                                                    qp(16, 16, 0, 51)));
   edges.needs.far_off = true;
   cases.push_back(edges);
+
+  // Low QP in the IDR picture keeps the equal luma under the skip threshold
+  StreamCase colour = make_case("skip_colour_change", "corner",
+                                with_qp(sequence_jobs("colour_256x144", 4), qp(12, 20, 0, 51)));
+  colour.needs.chroma_skip_rejected = true;
+  cases.push_back(colour);
+
+  StreamCase stripes = make_case("skip_half_sample_stripes", "corner",
+                                 with_qp(sequence_jobs("stripes_256x144", 4), qp(12, 14, 0, 51)));
+  stripes.needs.half_sample_skip_rejected = true;
+  cases.push_back(stripes);
 }
 
 // -----------------------------------------------------------------------------
@@ -547,6 +558,7 @@ std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<p
                     (off_right ? "" : " right") + (off_top ? "" : " top") + (off_bottom ? "" : " bottom") +
                     " edge");
   }
+  for (const std::string& line : unmet_skip_needs(needs, frames, jobs)) unmet.push_back(line);
   return unmet;
 }
 

@@ -49,6 +49,8 @@ struct CaseNeeds {
   bool ipcm         = false;  // some macroblock is I_PCM
   bool far_off      = false;  // blocks predicted from wholly outside every edge
   bool skip_then_intra = false;  // an early-skip macroblock followed by an intra one
+  bool chroma_skip_rejected      = false;  // early skips coded with residual on Cb, on Cr and on both
+  bool half_sample_skip_rejected = false;  // early skip at a half-sample vector coded with residual
 };
 
 struct StreamCase {
@@ -120,6 +122,11 @@ std::vector<std::string> vector_range_errors(const pav_model::FrameResult& frame
 // The stimulus conditions a case needs, measured on the model's frames
 std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
                                      const std::vector<JobSpec>& jobs);
+
+// The skip rejections a case needs, measured by predicting every early-skip
+// macroblock at its final vector from the model's reference
+std::vector<std::string> unmet_skip_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
+                                          const std::vector<JobSpec>& jobs);
 
 pav_model::Picture to_model_picture(const Nv12& frame);
 

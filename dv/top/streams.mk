@@ -6,12 +6,12 @@ CASES_DIR      := dv/tests/cases
 CASES_OUT      := $(BUILD)/cases
 STREAM_CASES   := testsrc_352x288 testsrc2_640x360 testsrc2_1920x1080 smptebars_250x134 \
                   smptebars_640x360 mandelbrot_352x288 pan_352x288 pan_302x170 rotate_640x360 \
-                  edges_352x288 skipintra_320x192 noise_64x48
+                  edges_352x288 skipintra_320x192 noise_64x48 colour_256x144 stripes_256x144
 STREAM_FILES   := $(addprefix $(CASES_OUT)/,$(addsuffix .nv12,$(STREAM_CASES)))
 STREAM_CPP     := dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp dv/top/pav_top_stream_run.cpp \
                   dv/top/pav_top_cases.cpp \
                   dv/top/pav_top_measure.cpp dv/top/pav_top_clk_probe.cpp \
-                  dv/top/pav_top_pipe_probe.cpp
+                  dv/top/pav_top_pipe_probe.cpp dv/top/pav_top_skip_needs.cpp
 STREAM_SV      := dv/top/pav_clk_probe.sv dv/top/pav_pipe_probe.sv dv/top/pav_state_probe.sv
 STREAM_BUILD   := $(TOP_TB_BUILD)/streams
 STREAM_BIN     := $(STREAM_BUILD)/Vpav_top
@@ -27,7 +27,8 @@ $(CASES_OUT)/%.nv12: $(CASES_DIR)/pav_cases.sh $(CASES_DIR)/pav_synth.py
 
 # The cases on the model alone: model streams decoded by ffmpeg, vector
 # range and the stimulus conditions of each case
-MODEL_CASES_CPP := dv/top/pav_top_model_cases.cpp dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp
+MODEL_CASES_CPP := dv/top/pav_top_model_cases.cpp dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp \
+                   dv/top/pav_top_skip_needs.cpp
 
 $(MODEL_CASES)/pav_top_model_cases: $(MODEL_CASES_CPP) $(wildcard dv/top/*.h) $(MODEL_SRC) $(MODEL_HDR)
 	mkdir -p $(@D)

@@ -152,6 +152,86 @@ def skip_intra_sequence(args):
 
 
 # -----------------------------------------------------------------------------
+# Static scene whose chroma changes in some macroblocks while every luma sample
+# stays equal. Each changed macroblock moves Cb, Cr or both by its own offset,
+# so some are rejected as skips on one component only. The first P picture
+# repeats the IDR picture, so that the changes are predicted from a picture
+# that P macroblocks have already corrected.
+# -----------------------------------------------------------------------------
+def colour_sequence(args):
+    texture = Texture(args.seed)
+    rng = np.random.default_rng(args.seed + 1)
+    rows, columns = np.mgrid[0:args.height, 0:args.width].astype(np.float64)
+    luma = to_bytes(0.5 * (texture.luma(columns, rows) - 128.0) + 128.0)
+    rows, columns = np.mgrid[0:args.height // 2, 0:args.width // 2].astype(np.float64)
+    base = [texture.chroma(2 * columns + 0.5, 2 * rows + 0.5, component) for component in (0, 1)]
+    width_mbs, height_mbs = args.width // 16, args.height // 16
+
+    frames = [nv12(luma, to_bytes(base[0]), to_bytes(base[1]))]
+    for index in range(1, args.frames):
+        planes = [plane.copy() for plane in base]
+        for row in range(height_mbs if index > 1 else 0):
+            for column in range(width_mbs):
+                kind = (column + 3 * row + index) % 5
+                if kind > 2:
+                    continue
+                offset = rng.uniform(3.0, 24.0) * rng.choice([-1.0, 1.0])
+                top, left = 8 * row, 8 * column
+                if kind in (0, 2):
+                    planes[0][top:top + 8, left:left + 8] += offset
+                if kind in (1, 2):
+                    planes[1][top:top + 8, left:left + 8] -= offset
+        frames.append(nv12(luma, to_bytes(planes[0]), to_bytes(planes[1])))
+    return frames
+
+
+# -----------------------------------------------------------------------------
+# Background panned by a whole number of samples plus one half in each
+# direction, with isolated macroblocks of one-sample stripes that move by the
+# pan rounded as the integer skip check rounds it. The stripes then match the
+# reference at the rounded skip vector, while their prediction at the
+# half-sample skip vector is nearly flat. Each stripe area reaches past its
+# macroblock on the sides that the rounded vector reads.
+# -----------------------------------------------------------------------------
+def stripe_sequence(args):
+    texture = Texture(args.seed)
+    rng = np.random.default_rng(args.seed + 1)
+    shift_x, shift_y = int(np.floor(args.pan_x)), int(np.floor(args.pan_y))
+    if args.pan_x - shift_x != 0.5 or args.pan_y - shift_y != 0.5:
+        sys.exit("stripes need a pan of a whole number of samples plus one half")
+    rounded_x, rounded_y = shift_x + 1, shift_y + 1
+    span = 4 * (args.width + args.height)
+    column_values = rng.uniform(-30.0, 30.0, span)
+    row_values = rng.uniform(-30.0, 30.0, span)
+    sign = np.where(np.arange(span) % 2 == 0, 1.0, -1.0)
+    width_mbs, height_mbs = args.width // 16, args.height // 16
+    areas = [(row, column) for row in range(1, height_mbs) for column in range(1, width_mbs - 1)
+             if (column + 2 * row) % 5 == 0 and row % 2 == 1]
+
+    frames = []
+    for index in range(args.frames):
+        rows, columns = np.mgrid[0:args.height, 0:args.width].astype(np.float64)
+        luma = texture.luma(columns + args.pan_x * index, rows + args.pan_y * index)
+        for row, column in areas:
+            top, left = 16 * row + min(rounded_y, 0), 16 * column + min(rounded_x, 0)
+            height, width = 16 + abs(rounded_y), 16 + abs(rounded_x)
+            ys = np.arange(top, top + height) + rounded_y * index + span // 2
+            xs = np.arange(left, left + width) + rounded_x * index + span // 2
+            area = (128.0 + 45.0 * sign[xs][np.newaxis, :] + 35.0 * sign[ys][:, np.newaxis]
+                    + column_values[xs][np.newaxis, :] + row_values[ys][:, np.newaxis])
+            luma[top:top + height, left:left + width] = area
+        half_rows, half_columns = np.mgrid[0:args.height // 2, 0:args.width // 2].astype(np.float64)
+        chroma = [texture.chroma(2 * half_columns + 0.5 + args.pan_x * index,
+                                 2 * half_rows + 0.5 + args.pan_y * index, component) for component in (0, 1)]
+        for row, column in areas:
+            top, left = 8 * row - 1, 8 * column - 1
+            for plane in chroma:
+                plane[top:top + 10, left:left + 10] = 128.0
+        frames.append(nv12(to_bytes(luma), to_bytes(chroma[0]), to_bytes(chroma[1])))
+    return frames
+
+
+# -----------------------------------------------------------------------------
 # Uniform noise, the densest residual there is
 # -----------------------------------------------------------------------------
 def noise_sequence(args):
@@ -165,7 +245,7 @@ def noise_sequence(args):
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="Write a synthetic raw NV12 sequence")
-    parser.add_argument("kind", choices=["camera", "edges", "skipintra", "noise"])
+    parser.add_argument("kind", choices=["camera", "edges", "skipintra", "noise", "colour", "stripes"])
     parser.add_argument("output")
     parser.add_argument("--width", type=int, required=True)
     parser.add_argument("--height", type=int, required=True)
@@ -184,7 +264,7 @@ def main():
             sys.exit("edge shifts must be even, so chroma moves by whole samples")
 
     generators = {"camera": camera_sequence, "edges": edge_sequence, "skipintra": skip_intra_sequence,
-                  "noise": noise_sequence}
+                  "noise": noise_sequence, "colour": colour_sequence, "stripes": stripe_sequence}
     frames = generators[args.kind](args)
     with open(args.output, "wb") as output:
         for frame in frames:
