@@ -125,9 +125,14 @@ The findings are listed in the following table.
        vector with the source and codes P_L0_16x16 with residual when either
        SAD exceeds its threshold (encoder specification, section 7.3).
      - test-md checks the answer to the skip SADs on either side of both
-       thresholds, and test-tq checks the SADs of the real prediction. The
-       top-level colour-change and stripe cases of the test plan are not yet
-       written.
+       thresholds, and test-tq checks the SADs of the real prediction. At the
+       top level, skip_colour_change and skip_half_sample_stripes of make
+       test-top-streams match the model bit for bit and decode to the
+       reconstruction. The first fails unless early-skip macroblocks with
+       luma under its threshold are coded with residual because of Cb alone,
+       Cr alone and both, and the second unless an early-skip macroblock at a
+       half-sample vector is coded with residual after its integer skip SAD
+       passed.
    * - R10
      - Units with a closed clock gate did not see the synchronous reset, so a
        unit idle at reset resumed with stale state.

@@ -108,7 +108,30 @@ follows:
 * no AXI burst leaves the buffers the case allocated;
 * the stimulus reaches the corner the case is named for, measured on the
   model's records (an I_PCM macroblock, blocks predicted from wholly outside
-  each picture edge, an early-skip macroblock followed by an intra one).
+  each picture edge, an early-skip macroblock followed by an intra one, the
+  skip rejections below).
+
+For the two skip cases the harness forms the prediction of every early-skip
+macroblock at its final vector from the model's reference picture and
+measures SAD_Y, SAD_Cb and SAD_Cr against the source, as the encoder
+specification defines them in section 7.3. A macroblock whose three SADs are
+under their thresholds must be P_Skip. skip_colour_change needs early-skip
+macroblocks with SAD_Y under its threshold that are coded as P_L0_16x16
+because of SAD_Cb alone, of SAD_Cr alone and of both.
+skip_half_sample_stripes needs an early-skip macroblock whose vector is at a
+half-sample position in both components, whose integer skip SAD passed and
+whose SAD_Y at the real prediction did not, coded as P_L0_16x16. Both cases
+print these counts.
+
+Each run of the harness takes a seed (``--seed``). The seed draws the memory
+model's latencies, back-pressure and response gaps and the simulator's
+random initial state (``+verilator+seed``). At seeds other than 1 it also
+places 0 to 3 idle cycles before every register access of the sequence cases
+and polls the status queue every 64 to 575 cycles instead of every 256, so
+that jobs are pushed and records are read at other times. Seed 1 keeps the
+fixed software timing of the measurements. ``make test-top-seeds`` runs any
+selection at a list of seeds, for example ``make test-top-seeds SEEDS="2 3"
+SELECT="--test far_off_edges"``.
 
 The model runs with the full form of the fractional search and without the
 intra 4x4 search, which is what the design builds today. Both options are set
@@ -147,6 +170,8 @@ rotate_640x360       NumPy camera, seed 7                       5      (2.3, -1.
 edges_352x288        NumPy edge shifts, seed 11                 5      (±40, ±24), whole samples
 skipintra_320x192    NumPy static texture, seed 17              3      see the case below
 noise_64x48          NumPy uniform noise, seed 13               2      none
+colour_256x144       NumPy static texture, seed 37              4      chroma only, see below
+stripes_256x144      NumPy camera and stripes, seed 41          4      (-1.5, -1.5), see below
 ==================== ========================================== ====== ==========================
 
 Each frame of edges_352x288 is the previous frame moved by a whole-sample
@@ -154,6 +179,21 @@ vector with the edge samples repeated, which is the prediction a decoder forms
 for a vector that points outside the picture. The vectors of consecutive
 frames are (40, 24), (-40, -24), (40, -24) and (-40, 24), so every edge and
 corner is left in turn.
+
+In colour_256x144 every luma sample is the same in all four frames. The
+second frame repeats the first. In the third and fourth frames three of every
+five macroblocks, in a pattern that moves from frame to frame, add an offset
+of 3 to 24 levels of either sign to Cb, subtract it from Cr, or both.
+
+In stripes_256x144 the background is the NumPy texture panned by (-1.5,
+-1.5) samples per frame, so its vectors are (-6, -6) in quarter samples and
+the integer skip check rounds them to (-1, -1). Eleven isolated macroblocks
+hold one-sample stripes in both directions (a column term of ±45 and a row
+term of ±35 plus random column and row values of up to ±30, clipped to 0 to
+255) that move by exactly (1, 1) sample per frame, with flat chroma. The
+stripes match the reference at the rounded vector, while the prediction at
+(-6, -6) averages them away. Each stripe area reaches one sample left of and
+above its macroblock, where the rounded vector reads.
 
 3.3 Cases
 ---------
@@ -165,7 +205,8 @@ comparisons (80x56 at QP 26 and 28, 120x64 at QP 30). The sequence cases are
 in the groups ``stream`` (``make test-top-stream-group``), ``corner`` (``make
 test-top-corner-group``) and ``robust`` (``make test-top-robust-group``).
 In the table below the cases named seq form the group stream,
-qp0_mandelbrot to far_off_edges form corner, and the rest form robust. ``make
+qp0_mandelbrot to skip_half_sample_stripes form corner, and the rest form
+robust. ``make
 test-top-streams`` runs all three. Unless stated, the memory answers reads in 0 to
 20 cycles with 10% back-pressure on every channel, and two jobs are queued
 ahead. The cases are listed in the following table.
@@ -186,6 +227,8 @@ qp51_testsrc2            testsrc2_640x360 at QP 51 (I and P)
 ipcm_noise               noise_64x48 at QP 10, every macroblock over IPCM_LIMIT
 ipcm_limit_lowered       testsrc_352x288 with IPCM_LIMIT 600
 far_off_edges            edges_352x288 at QP 16
+skip_colour_change       colour_256x144 at QP_I 12 and QP_P 20
+skip_half_sample_stripes stripes_256x144 at QP_I 12 and QP_P 14
 ring_wrap_small          pan_302x170 into a 2,048-byte ring, which must wrap
 ring_full_late_read      pan_302x170 into a 1,024-byte ring that is drained only 5,000
                          cycles after STATUS.RING_STALLED is seen
@@ -256,9 +299,6 @@ that its line can be removed.
 
 The following cases of the encoder specification have no top-level test yet.
 
-* A colour change at equal luma on a static scene, and one-sample stripes
-  under a half-sample skip vector. Both must be coded with residual, not as
-  P_Skip (encoder specification, section 7.3).
 * Under CABAC at QP 0, a macroblock whose CAVLC length is under the I_PCM
   limit but whose CABAC bound is over it is coded as I_PCM (encoder
   specification, section 7.5).

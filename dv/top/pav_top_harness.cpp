@@ -335,6 +335,7 @@ pav::ApbResult TopHarness::apb_read(uint32_t addr, uint8_t prot) {
 }
 
 uint32_t TopHarness::read_reg(uint32_t addr) {
+  if (apb_gap_ != 0) step(random() % (apb_gap_ + 1));
   pav::ApbResult result = apb_read(addr);
   char           text[64];
   std::snprintf(text, sizeof(text), "read of 0x%03x returned PSLVERR", addr);
@@ -343,6 +344,7 @@ uint32_t TopHarness::read_reg(uint32_t addr) {
 }
 
 void TopHarness::write_reg(uint32_t addr, uint32_t data) {
+  if (apb_gap_ != 0) step(random() % (apb_gap_ + 1));
   pav::ApbResult result = apb_write(addr, data);
   char           text[80];
   std::snprintf(text, sizeof(text), "write of 0x%08x to 0x%03x returned PSLVERR", data, addr);

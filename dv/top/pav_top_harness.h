@@ -116,6 +116,8 @@ class TopHarness {
   uint64_t    random();
   void        set_strict_ready(bool on) { strict_ready_ = on; }
   void        set_allow_outside_access(bool on) { allow_outside_access_ = on; }
+  // Random idle cycles, 0 to cycles, ahead of each write_reg and read_reg
+  void        set_apb_gap(unsigned cycles) { apb_gap_ = cycles; }
 
   // Called every cycle with the manager outputs and the subordinate outputs
   // that meet them at the same clock edge
@@ -151,6 +153,7 @@ class TopHarness {
   size_t   axi_errors_seen_ = 0;
   size_t   error_events_seen_    = 0;
   bool     allow_outside_access_ = false;
+  unsigned apb_gap_              = 0;
 
   uint32_t             ring_base_       = 0;
   uint32_t             ring_size_       = 0;

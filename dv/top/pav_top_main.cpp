@@ -125,7 +125,9 @@ int main(int argc, char** argv) {
       std::printf("    error %s\n", error.what());
       failures = 1;
     }
-    auto listed = known.find(test->name);
+    // A line for one seed is written name@seed
+    auto listed = known.find(test->name + "@" + std::to_string(options.seed));
+    if (listed == known.end()) listed = known.find(test->name);
     if (listed == known.end()) {
       std::printf("  %s %s, %llu cycles\n", failures == 0 ? "pass" : "fail", test->name.c_str(),
                   static_cast<unsigned long long>(cycles));

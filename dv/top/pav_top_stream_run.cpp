@@ -18,6 +18,7 @@ namespace {
 
 constexpr uint64_t kPollInterval   = 256;
 constexpr uint64_t kLateReadCycles = 5000;
+constexpr unsigned kApbGapMax      = 3;
 
 uint32_t round_up(uint32_t value, uint32_t step) { return (value + step - 1) / step * step; }
 
@@ -69,7 +70,17 @@ StreamRunner::StreamRunner(TopHarness& harness, const StreamCase& entry) : harne
   stream_start_.assign(case_.jobs.size(), 0);
 }
 
-StreamRunner::~StreamRunner() { harness_.clear_cycle_monitors(); }
+StreamRunner::~StreamRunner() {
+  harness_.clear_cycle_monitors();
+  harness_.set_apb_gap(0);
+}
+
+// Seed 1 keeps the fixed software timing that the measurements use. Other
+// seeds spread the register accesses and the polls at random.
+uint64_t StreamRunner::poll_interval() {
+  if (harness_.seed() == 1) return kPollInterval;
+  return kPollInterval / 4 + harness_.random() % (2 * kPollInterval);
+}
 
 void StreamRunner::allocate() {
   pav::AxiMem& memory = harness_.mem();
@@ -224,6 +235,7 @@ void StreamRunner::run(const MemoryTiming& timing) {
   memory.set_backpressure(timing.stall_percent, timing.stall_percent, timing.stall_percent);
   memory.set_response_gaps(timing.stall_percent, timing.stall_percent);
   memory.clear_injections();
+  harness_.set_apb_gap(harness_.seed() == 1 ? 0 : kApbGapMax);
   uint64_t budget = 0;
   for (size_t job = 0; job < case_.jobs.size(); ++job) budget += frame_budget(job);
   harness_.set_watchdog(budget + kLateReadCycles);
@@ -260,7 +272,7 @@ void StreamRunner::run(const MemoryTiming& timing) {
       last_progress_ = harness_.cycle();
     }
     if (next == case_.jobs.size() && in_flight_.empty()) break;
-    harness_.step(kPollInterval);
+    harness_.step(poll_interval());
     poll();
     if (!in_flight_.empty() && harness_.cycle() - last_progress_ > frame_budget(in_flight_.front())) {
       harness_.abort_test("job " + std::to_string(in_flight_.front()) + " did not end within " +

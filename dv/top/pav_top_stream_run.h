@@ -86,6 +86,7 @@ class StreamRunner {
   void     check_events();
   unsigned unfinished() const { return static_cast<unsigned>(in_flight_.size()); }
   uint64_t frame_budget(size_t job) const;
+  uint64_t poll_interval();
 
   TopHarness&       harness_;
   const StreamCase& case_;

@@ -21,6 +21,7 @@ MODEL_CASES    := $(TOP_TB_BUILD)/model_cases
 .PHONY: test-top-cases-model test-top-streams test-top-stream-group test-top-corner-group \
         test-top-robust-group \
         test-top-measure
+.PHONY: test-top-corner-group-seed2 test-top-robust-group-seed2 test-top-seeds
 
 $(CASES_OUT)/%.nv12: $(CASES_DIR)/pav_cases.sh $(CASES_DIR)/pav_synth.py
 	$(CASES_DIR)/pav_cases.sh $* $@
@@ -52,8 +53,27 @@ test-top-corner-group: $(STREAM_BIN) $(STREAM_FILES)
 test-top-robust-group: $(STREAM_BIN) $(STREAM_FILES)
 	$(STREAM_RUN) --group robust
 
-# The three groups, side by side under make -j 2
-test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-group
+# Further seeds. A seed draws the memory model's latencies and back-pressure
+# and the simulator's initial state, and above seed 1 it spreads the
+# software's register accesses and polls. Any case or group runs at a list of
+# seeds, for example
+#   make test-top-seeds SEEDS="2 3" SELECT="--test far_off_edges"
+SEEDS         ?= 2 3
+SELECT        ?= --group corner
+stream_run_at  = $(STREAM_BIN) --seed $(1) $(TOP_TB_RUN) +verilator+seed+$(1)
+
+test-top-corner-group-seed2: $(STREAM_BIN) $(STREAM_FILES)
+	$(call stream_run_at,2) --group corner
+
+test-top-robust-group-seed2: $(STREAM_BIN) $(STREAM_FILES)
+	$(call stream_run_at,2) --group robust
+
+test-top-seeds: $(STREAM_BIN) $(STREAM_FILES)
+	set -e; $(foreach seed,$(SEEDS),$(call stream_run_at,$(seed)) $(SELECT);)
+
+# The three groups and the second seed, side by side under make -j 2
+test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-group \
+                  test-top-corner-group-seed2 test-top-robust-group-seed2
 	@echo "PASS test-top-streams"
 
 # Figures against the requirements' targets, each printed as a FIGURE line
