@@ -36,9 +36,12 @@ The findings are listed in the following table.
        (r-1, c+2), and S4 keeps its own line buffers.
      - timing_invariance of make test-top-streams codes one sequence at 0 and
        60 cycles of read latency and with random back-pressure and requires
-       identical bytes. The sequence cases, I and P pictures up to 1920x1080,
-       are bit-exact against the model, but no case checks that plane mode
-       away from column 0 or a last-column predictor from D occurs in them.
+       identical bytes. The corner and robust groups run again at seed 2,
+       with other memory latency, back-pressure and register timing, against
+       the same model bytes. The sequence cases, I and P pictures up to
+       1920x1080, are bit-exact against the model, but no case checks that
+       plane mode away from column 0 or a last-column predictor from D occurs
+       in them.
        The interlock order is checked by test-ctrl.
    * - R2
      - The source fetch read whole macroblock rows past the picture, so a

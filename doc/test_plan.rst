@@ -206,10 +206,11 @@ in the groups ``stream`` (``make test-top-stream-group``), ``corner`` (``make
 test-top-corner-group``) and ``robust`` (``make test-top-robust-group``).
 In the table below the cases named seq form the group stream,
 qp0_mandelbrot to skip_half_sample_stripes form corner, and the rest form
-robust. ``make
-test-top-streams`` runs all three. Unless stated, the memory answers reads in 0 to
-20 cycles with 10% back-pressure on every channel, and two jobs are queued
-ahead. The cases are listed in the following table.
+robust. ``make test-top-streams`` runs all three at seed 1, and the groups
+corner and robust again at seed 2 (``make test-top-corner-group-seed2`` and
+``make test-top-robust-group-seed2``). Unless stated, the memory answers
+reads in 0 to 20 cycles with 10% back-pressure on every channel, and two jobs
+are queued ahead. The cases are listed in the following table.
 
 ======================== ======================================================================
 Case                     Stimulus

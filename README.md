@@ -76,7 +76,8 @@ router, the simulator and the equivalence checker are kept in `tools/`.
 The top-level tests of `make test` are `test-top` (registers, queues,
 interrupt, resets and races), `test-top-encode` (short encodes against the
 model at the default and the 64-bit bus build), `test-top-streams` (the
-sequence, corner and robustness cases of `doc/test_plan.rst`),
+sequence, corner and robustness cases of `doc/test_plan.rst`, the corner and
+robustness cases at a second seed),
 `test-top-cases-model` (the same cases on the model alone) and
 `test-top-measure` (the figures of the requirements). Their sequences are
 generated into `build/cases` by the scripts in `dv/tests/cases`. Top-level
@@ -125,9 +126,15 @@ NumPy sub-sample pans and rotations, QP 0 and 51, I_PCM fallback (also with a
 lowered limit), vectors far off every picture edge, ring wrap and ring-full
 stall, SLVERR on reads and writes in mid-frame and on the last writes of a
 frame, reset in mid-frame, configuration changes with jobs queued, equal
-streams at 0 and 60 cycles of read latency with back-pressure, and an
-early-skip macroblock followed by an intra one. The harness runs each case on
-one seed.
+streams at 0 and 60 cycles of read latency with back-pressure, an
+early-skip macroblock followed by an intra one, a colour change at equal luma
+and one-sample stripes under a half-sample skip vector. The two skip cases
+fail unless the model's early-skip macroblocks include rejections on Cb
+alone, Cr alone and both, and at a half-sample vector after an integer skip
+SAD that passed. The corner and robustness cases run at seeds 1 and 2, which
+differ in memory latency and back-pressure, initial state and the timing of
+register accesses and polls. `make test-top-seeds` runs any case at further
+seeds.
 
 The following table gives the state of each part.
 
@@ -266,11 +273,9 @@ Each line gives an open point and its reason.
     loop read one bit past the end of the range, which Verilator reads as
     0, so only a four-state run could show it. It is listed in
     `dv/mutants/known.tsv` as well.
-14. The top-level cases of section 3.6 of the test plan are not written: the
-    colour change at equal luma and the one-sample stripes under a
-    half-sample skip vector, CABAC I_PCM at QP 0, and the two CBR cases
-    (these two run on the model in `make test-model-rate`). The top-level
-    harness runs one seed per case.
+14. The top-level cases of section 3.6 of the test plan are not written:
+    CABAC I_PCM at QP 0 and the two CBR cases (these two run on the model in
+    `make test-model-rate`). The sequence group runs at seed 1 only.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
