@@ -293,7 +293,8 @@ the case.
 ``dv/top/known_failures.tsv`` lists the top-level cases that are expected to
 fail, each with its reason. The harness reports a listed case that fails as
 KNOWN and does not fail the run, and reports a listed case that passes so
-that its line can be removed.
+that its line can be removed. A line whose name ends in ``@`` and a seed
+(``far_off_edges@2``) applies at that seed only.
 
 3.6 Cases not yet written
 -------------------------
