@@ -228,7 +228,8 @@ qp51_testsrc2            testsrc2_640x360 at QP 51 (I and P)
 ipcm_noise               noise_64x48 at QP 10, every macroblock over IPCM_LIMIT
 ipcm_limit_lowered       testsrc_352x288 with IPCM_LIMIT 600
 far_off_edges            edges_352x288 at QP 16
-skip_colour_change       colour_256x144 at QP_I 12 and QP_P 20
+skip_colour_change       colour_256x144 at QP_I 12 and QP_P 20, SKIP_THRESHOLD.CHROMA 96 in the
+                         last frame
 skip_half_sample_stripes stripes_256x144 at QP_I 12 and QP_P 14
 ring_wrap_small          pan_302x170 into a 2,048-byte ring, which must wrap
 ring_full_late_read      pan_302x170 into a 1,024-byte ring that is drained only 5,000

@@ -91,9 +91,11 @@ void add_stream_cases(std::vector<StreamCase>& cases) {
   edges.needs.far_off = true;
   cases.push_back(edges);
 
-  // Low QP in the IDR picture keeps the equal luma under the skip threshold
+  // Low QP in the IDR picture keeps the equal luma under the skip threshold.
+  // The last frame lowers the chroma threshold to 96.
   StreamCase colour = make_case("skip_colour_change", "corner",
                                 with_qp(sequence_jobs("colour_256x144", 4), qp(12, 20, 0, 51)));
+  colour.jobs[3].skip_threshold     = 0x00600200u;
   colour.needs.chroma_skip_rejected = true;
   cases.push_back(colour);
 
