@@ -190,8 +190,8 @@ rotate_640x360       NumPy camera, seed 7                       5      (2.3, -1.
 edges_352x288        NumPy edge shifts, seed 11                 5      (±40, ±24), whole samples
 skipintra_320x192    NumPy static texture, seed 17              3      see the case below
 noise_64x48          NumPy uniform noise, seed 13               2      none
-colour_256x144       NumPy static texture, seed 37              4      chroma only, see below
-stripes_256x144      NumPy camera and stripes, seed 41          4      (-1.5, -1.5), see below
+colour_256x144       NumPy static texture, seed 37              3      chroma only, see below
+stripes_256x144      NumPy camera and stripes, seed 41          3      (-1.5, -1.5), see below
 ==================== ========================================== ====== ==========================
 
 Each frame of edges_352x288 is the previous frame moved by a whole-sample
@@ -200,10 +200,10 @@ for a vector that points outside the picture. The vectors of consecutive
 frames are (40, 24), (-40, -24), (40, -24) and (-40, 24), so every edge and
 corner is left in turn.
 
-In colour_256x144 every luma sample is the same in all four frames. The
-second frame repeats the first. In the third and fourth frames three of every
-five macroblocks, in a pattern that moves from frame to frame, add an offset
-of 3 to 24 levels of either sign to Cb, subtract it from Cr, or both.
+In colour_256x144 every luma sample is the same in all three frames. In the
+second and third frames three of every five macroblocks, in a pattern that
+moves from frame to frame, add an offset of 3 to 24 levels of either sign to
+Cb, subtract it from Cr, or both.
 
 In stripes_256x144 the background is the NumPy texture panned by (-1.5,
 -1.5) samples per frame, so its vectors are (-6, -6) in quarter samples and

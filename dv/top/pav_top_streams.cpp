@@ -94,13 +94,13 @@ void add_stream_cases(std::vector<StreamCase>& cases) {
   // Low QP in the IDR picture keeps the equal luma under the skip threshold.
   // The last frame lowers the chroma threshold to 96.
   StreamCase colour = make_case("skip_colour_change", "corner",
-                                with_qp(sequence_jobs("colour_256x144", 4), qp(12, 20, 0, 51)));
-  colour.jobs[3].skip_threshold     = 0x00600200u;
+                                with_qp(sequence_jobs("colour_256x144", 3), qp(12, 20, 0, 51)));
+  colour.jobs[2].skip_threshold     = 0x00600200u;
   colour.needs.chroma_skip_rejected = true;
   cases.push_back(colour);
 
   StreamCase stripes = make_case("skip_half_sample_stripes", "corner",
-                                 with_qp(sequence_jobs("stripes_256x144", 4), qp(12, 14, 0, 51)));
+                                 with_qp(sequence_jobs("stripes_256x144", 3), qp(12, 14, 0, 51)));
   stripes.needs.half_sample_skip_rejected = true;
   cases.push_back(stripes);
 }

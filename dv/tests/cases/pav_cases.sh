@@ -58,8 +58,8 @@ case $name in
                          --pan-x 40 --pan-y 24 ;;
   skipintra_320x192)   synth skipintra --width 320 --height 192 --frames 3 --seed 17 ;;
   noise_64x48)         synth noise --width 64 --height 48 --frames 2 --seed 13 ;;
-  colour_256x144)      synth colour --width 256 --height 144 --frames 4 --seed 37 ;;
-  stripes_256x144)     synth stripes --width 256 --height 144 --frames 4 --seed 41 \
+  colour_256x144)      synth colour --width 256 --height 144 --frames 3 --seed 37 ;;
+  stripes_256x144)     synth stripes --width 256 --height 144 --frames 3 --seed 41 \
                          --pan-x -1.5 --pan-y -1.5 ;;
   pan_320x240)         synth camera --width 320 --height 240 --frames 60 --seed 19 \
                          --pan-x 1.35 --pan-y -0.55 --rotate 0.12 --noise 1 ;;

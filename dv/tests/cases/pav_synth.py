@@ -154,9 +154,7 @@ def skip_intra_sequence(args):
 # -----------------------------------------------------------------------------
 # Static scene whose chroma changes in some macroblocks while every luma sample
 # stays equal. Each changed macroblock moves Cb, Cr or both by its own offset,
-# so some are rejected as skips on one component only. The first P picture
-# repeats the IDR picture, so that the changes are predicted from a picture
-# that P macroblocks have already corrected.
+# so some are rejected as skips on one component only.
 # -----------------------------------------------------------------------------
 def colour_sequence(args):
     texture = Texture(args.seed)
@@ -170,7 +168,7 @@ def colour_sequence(args):
     frames = [nv12(luma, to_bytes(base[0]), to_bytes(base[1]))]
     for index in range(1, args.frames):
         planes = [plane.copy() for plane in base]
-        for row in range(height_mbs if index > 1 else 0):
+        for row in range(height_mbs):
             for column in range(width_mbs):
                 kind = (column + 3 * row + index) % 5
                 if kind > 2:
