@@ -53,7 +53,17 @@ module pav_fme
   assign clear        = search || frame.abort;
   assign entry        = ime_out.entry[slot];
 
-  assign clock_enable = search || (state != S_IDLE);
+  // During a search the gate closes while the fetch waits on the window port
+  // and the pipeline behind it is empty
+  logic fetch_active;
+  logic datapath_busy;
+  logic interp_busy;
+  logic select_busy;
+  logic working;
+
+  assign working      = fetch_active || datapath_busy || interp_busy || select_busy;
+  assign clock_enable = search || ((state == S_RUN) && (working || frame.abort)) ||
+                        (state == S_DONE);
 
   // ---------------------------------------------------------------------------
   // Clock gate
@@ -196,7 +206,8 @@ module pav_fme
       .row_last      (row_last),
       .row_residues  (row_residues),
       .source_rows   (source_rows),
-      .finished      (rows_finished)
+      .finished      (rows_finished),
+      .active        (fetch_active)
   );
 
   assign win.req_chroma = 1'b0;
@@ -225,7 +236,8 @@ module pav_fme
       .group_part  (group_part),
       .group_first (group_first),
       .group_last  (group_last),
-      .group_coefs (group_coefs)
+      .group_coefs (group_coefs),
+      .busy        (datapath_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -247,7 +259,8 @@ module pav_fme
       .group_coefs(group_coefs),
       .sums_valid (sums_valid),
       .sums_part  (sums_part),
-      .sums       (sums)
+      .sums       (sums),
+      .busy       (interp_busy)
   );
 
   logic [COST_W-1:0] best_cost;
@@ -265,6 +278,7 @@ module pav_fme
       .sums_part  (sums_part),
       .sums       (sums),
       .best_valid (best_valid),
+      .busy       (select_busy),
       .best_part  (best_part),
       .best_vector(best_vector),
       .best_cost  (best_cost)

@@ -20,7 +20,8 @@ module pav_fme_datapath
     output logic     [PART_INDEX_W-1:0]            group_part,
     output logic                                   group_first,
     output logic                                   group_last,
-    output coef_t    [   POSITIONS-1:0][GROUP-1:0] group_coefs
+    output coef_t    [   POSITIONS-1:0][GROUP-1:0] group_coefs,
+    output logic                                   busy
 );
 
   // Rows into the units until the block's coefficients are out
@@ -37,6 +38,7 @@ module pav_fme_datapath
   // ---------------------------------------------------------------------------
 
   logic [POSITIONS-1:0] coef_valid;
+  logic [POSITIONS-1:0] unit_busy;
   coef_t [POSITIONS-1:0][BLOCKS_4X4-1:0] coefs;
 
   for (genvar position = 0; position < POSITIONS; position++) begin : g_unit
@@ -48,6 +50,7 @@ module pav_fme_datapath
         .in_row     (row_index),
         .in_residues(row_residues[position]),
         .out_valid  (coef_valid[position]),
+        .busy       (unit_busy[position]),
         .out_coefs  (coefs[position])
     );
   end
@@ -98,6 +101,7 @@ module pav_fme_datapath
     end
   end
 
+  assign busy        = unit_busy[0] || group_valid;
   assign group_part  = held_tag.part;
   assign group_first = held_tag.first && (group_index == 2'd0);
   assign group_last  = held_tag.last && (group_index == 2'd3);
@@ -113,7 +117,7 @@ module pav_fme_datapath
   // verilator lint_off UNUSEDSIGNAL
   // Every unit takes the same rows, so the first one's valid stands for all
   logic unused;
-  assign unused = ^coef_valid[POSITIONS-1:1];
+  assign unused = ^{coef_valid[POSITIONS-1:1], unit_busy[POSITIONS-1:1]};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -37,7 +37,8 @@ module pav_fme_fetch
     output logic                                  row_last,
     output residue_t    [     POSITIONS-1:0][3:0] row_residues,
     output logic        [ SOURCE_ROWS_W-1:0]      source_rows,
-    output logic                                  finished
+    output logic                                  finished,
+    output logic                                  active
 );
 
   localparam int COORD_W = WIN_COORD_W;
@@ -259,6 +260,10 @@ module pav_fme_fetch
   end
 
   assign finished = issue_finished;
+
+  // A fetch that waits on the window port changes nothing
+  assign active = source_load || (src_req_valid && src_req_ready) || src_resp_valid ||
+      request_load || (win_req_valid && win_req_ready) || win_resp_valid || issue || row_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

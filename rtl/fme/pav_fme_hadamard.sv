@@ -14,6 +14,7 @@ module pav_fme_hadamard
     input  logic     [           1:0] in_row,
     input  residue_t [           3:0] in_residues,
     output logic                      out_valid,
+    output logic                      busy,
     output coef_t    [BLOCKS_4X4-1:0] out_coefs
 );
 
@@ -51,6 +52,8 @@ module pav_fme_hadamard
       row_valid <= in_valid;
     end
   end
+
+  assign busy = row_valid || out_valid;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin

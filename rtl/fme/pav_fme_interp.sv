@@ -16,6 +16,7 @@ module pav_fme_interp
     input  logic                                      group_last,
     input  coef_t [   POSITIONS-1:0][      GROUP-1:0] group_coefs,
     output logic                                      sums_valid,
+    output logic                                      busy,
     output logic  [PART_INDEX_W-1:0]                  sums_part,
     output logic  [  CANDIDATES-1:0][PART_SATD_W-1:0] sums
 );
@@ -117,6 +118,8 @@ module pav_fme_interp
       sums_valid <= full_valid && full_tag.last;
     end
   end
+
+  assign busy = half_valid || full_valid || sums_valid;
 
   // The sums stay until the next partition ends, sixteen cycles at the least
   always_ff @(posedge clk) begin

@@ -19,6 +19,7 @@ module pav_fme_select
     input  logic [PART_INDEX_W-1:0]                  sums_part,
     input  logic [  CANDIDATES-1:0][PART_SATD_W-1:0] sums,
     output logic                                     best_valid,
+    output logic                                     busy,
     output logic [PART_INDEX_W-1:0]                  best_part,
     output mv_t                                      best_vector,
     output logic [      COST_W-1:0]                  best_cost
@@ -228,6 +229,8 @@ module pav_fme_select
       best_part <= row_best_part;
     end
   end
+
+  assign busy = row_active || bits_valid || cost_valid || row_best_valid || best_valid;
 
   assign best_vector.x = centre.x + MV_W'(best_offset) - MV_W'(REACH);
   assign best_vector.y = centre.y + MV_W'(best_row) - MV_W'(REACH);

@@ -84,9 +84,10 @@ module pav_ime
   logic   clk_unit;
   logic   done_pulse;
   logic   clock_enable;
+  logic   waiting;
 
   // The done pulse keeps the gate open for the edge that clears it
-  assign clock_enable = (state != S_IDLE) || stage.start || done_pulse;
+  assign clock_enable = ((state != S_IDLE) && !waiting) || stage.start || done_pulse;
 
   pav_clk_gate u_clk_gate (
       .clk        (clk),
@@ -141,6 +142,7 @@ module pav_ime
   logic                          requests_stop;
 
   logic                          fifo_clear;
+  logic                          refine_active;
   logic                          reference_valid;
   logic                          source_load;
   logic       [FIFO_COUNT_W-1:0] fifo_count;
@@ -152,6 +154,7 @@ module pav_ime
   logic       [             3:0] read_row;
   quad_sads_t [ WINDOW_SIDE-1:0] read_quads;
   quad_sads_t                    first_quads;
+  logic       [       SAD_W-1:0] skip_partial;
 
   pav_ime_refine u_refine (
       .clk            (clk_unit),
@@ -166,11 +169,13 @@ module pav_ime
       .begin_skip     (begin_skip),
       .halt           (requests_stop),
       .busy           (refine_busy),
+      .active         (refine_active),
       .pass0_done     (pass0_done),
       .pass1_done     (pass1_done),
       .read_row       (read_row),
       .read_quads     (read_quads),
-      .first_quads    (first_quads)
+      .first_quads    (first_quads),
+      .skip_partial   (skip_partial)
   );
 
   logic                     select_clear;
@@ -339,16 +344,24 @@ module pav_ime
   logic    next_duplicate;
   logic    window_ahead;
   logic    window_early;
+  logic    searched;
+  logic    skip_ruled_out;
 
   assign exit_now = (best_cost[PARTITION_16X16] < IME_COST_W'(frame.cfg.coding.exit_threshold));
   assign reads_idle = (source_outstanding == '0) && (window_outstanding == '0) && !coarse_busy &&
       !coarse_stop;
   assign ports_idle = (source_outstanding == '0) && (window_outstanding == '0);
 
-  // The rows of the first window are requested once those of the skip check
-  // are, so their latency passes during the skip check
-  assign window_early = (state == S_SKIP_PASS) && !window_ahead &&
+  // The rows of the first window are requested during the skip check, so that
+  // their latency passes there, but only once the skip rows are requested and
+  // an early skip is ruled out. An early-skip macroblock reads no window rows.
+  assign window_early = (state == S_SKIP_PASS) && !window_ahead && searched &&
       (reference_issued == LOAD_COUNT_W'(unsigned'(SKIP_ROWS)));
+
+  // The skip SAD only grows, so once its rows so far reach the threshold the
+  // macroblock is searched and its coarse cost tables can be built
+  assign skip_ruled_out = (state == S_SKIP_PASS) && !searched &&
+      (skip_partial >= frame.cfg.coding.skip_threshold);
 
   // Centre of the next window and whether an earlier window had it
   always_comb begin
@@ -399,6 +412,7 @@ module pav_ime
       coarse_start    <= 1'b0;
       coarse_stop     <= 1'b0;
       coarse_finished <= 1'b0;
+      searched        <= 1'b0;
       done_pulse      <= 1'b0;
       window_number   <= '0;
       window_ahead    <= 1'b0;
@@ -440,6 +454,7 @@ module pav_ime
               select_clear    <= 1'b1;
               coarse_mb_start <= 1'b1;
               coarse_finished <= 1'b0;
+              searched        <= 1'b0;
               window_number   <= '0;
               window_ahead    <= 1'b0;
               result_kind     <= RESULT_NONE;
@@ -460,14 +475,17 @@ module pav_ime
                 requests_stop <= 1'b1;
                 state         <= S_QUIESCE;
               end else begin
-                coarse_prepare <= 1'b1;
-                begin_skip     <= 1'b1;
-                state          <= S_SKIP_PASS;
+                begin_skip <= 1'b1;
+                state      <= S_SKIP_PASS;
               end
             end
           end
 
           S_SKIP_PASS: begin
+            if (skip_ruled_out) begin
+              coarse_prepare <= 1'b1;
+              searched       <= 1'b1;
+            end
             if (window_early) begin
               window_ahead    <= 1'b1;
               reference_begin <= 1'b1;
@@ -484,8 +502,9 @@ module pav_ime
               requests_stop <= 1'b1;
               state         <= S_QUIESCE;
             end else begin
-              coarse_start <= 1'b1;
-              state        <= S_WIN_SELECT;
+              coarse_prepare <= !searched;
+              coarse_start   <= 1'b1;
+              state          <= S_WIN_SELECT;
             end
           end
 
@@ -571,6 +590,37 @@ module pav_ime
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Waits with the clock gate closed
+  // ---------------------------------------------------------------------------
+
+  // In these states the unit only waits for answers and window rows. No
+  // register changes in a cycle without a pulse, a handshake, a response,
+  // work in a submodule or a state change, so such cycles get no edge.
+  logic pulses;
+  logic events;
+  logic leaving;
+
+  assign pulses = qp_request || skip_request || source_begin || reference_begin || requests_stop ||
+      fifo_clear || begin_window || begin_skip || table_start || drain_start || select_clear ||
+      coarse_mb_start || coarse_prepare || coarse_start || coarse_stop || done_pulse;
+
+  assign events = frame.abort || rc.mb_qp_valid || skip.resp_valid || src.resp_valid ||
+      win.resp_valid || (src.req_valid && src.req_ready) || (win.req_valid && win.req_ready) ||
+      (source_request_active && source_loaded) || refine_active || select_busy || drain_done ||
+      coarse_busy || coarse_done;
+
+  always_comb begin
+    case (state)
+      S_FRONT:     leaving = qp_received && (skip_received || !skip_expected);
+      S_SKIP_PASS: leaving = window_early || pass0_done || skip_ruled_out;
+      S_QUIESCE:   leaving = ports_idle && !requests_stop;
+      default:     leaving = 1'b1;
+    endcase
+  end
+
+  assign waiting = !pulses && !events && !leaving;
 
   // ---------------------------------------------------------------------------
   // Context registers

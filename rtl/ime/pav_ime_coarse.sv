@@ -352,15 +352,24 @@ module pav_ime_coarse
   end
 
   // Stage 3: costs
-  entry_t              s3_costs [COLUMNS];
-  logic                s3_valid;
-  logic   [VROW_W-1:0] s3_v;
+  entry_t                 s3_costs [COLUMNS];
+  logic                   s3_valid;
+  logic   [   VROW_W-1:0] s3_v;
+  logic   [MV_COST_W-1:0] s2_cost_y;
+
+  // Row cost by comparison, so that no index passes the table
+  always_comb begin
+    s2_cost_y = '0;
+    for (int row = 0; row < COARSE_ROWS; row++) begin
+      if (s2_v == VROW_W'(row)) s2_cost_y = cost_y[row];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
       for (int column = 0; column < COLUMNS; column++) begin
         s3_costs[column].cost <= IME_COST_W'({s2_sads[column], 4'b0000}) +
-            IME_COST_W'(cost_x[column]) + IME_COST_W'(cost_y[s2_v]);
+            IME_COST_W'(cost_x[column]) + IME_COST_W'(s2_cost_y);
         s3_costs[column].index <= COLUMN_W'(unsigned'(column));
       end
       s3_v <= s2_v;

@@ -19,11 +19,13 @@ module pav_ime_refine
     input  logic                                      begin_skip,
     input  logic                                      halt,
     output logic                                      busy,
+    output logic                                      active,
     output logic                                      pass0_done,
     output logic                                      pass1_done,
     input  logic       [                         3:0] read_row,
     output quad_sads_t [             WINDOW_SIDE-1:0] read_quads,
-    output quad_sads_t                                first_quads
+    output quad_sads_t                                first_quads,
+    output logic       [                   SAD_W-1:0] skip_partial
 );
 
   localparam int ROW_COUNT_W = $clog2(MB_SIZE);
@@ -31,6 +33,7 @@ module pav_ime_refine
   localparam int PASS1_BASE = PASS_ROWS;  // row s + 5 + k sits at position 5 + k
   localparam int STREAM_BASE = REGION_SIDE - PASS_ROWS;
   localparam int SKIP_BASE = REGION_SIDE - 1;
+  localparam int PASS_INDEX_W = $clog2(PASS_ROWS);
 
   localparam bit [ROW_COUNT_W-1:0] LAST_ROW = ROW_COUNT_W'(unsigned'(MB_SIZE - 1));
   localparam bit [LOADED_W-1:0] SKIP_PREFILL = LOADED_W'(unsigned'(1));
@@ -275,18 +278,20 @@ module pav_ime_refine
   assign bottom_half   = stage_row[ROW_COUNT_W-1];
   assign first_of_half = (stage_row[ROW_COUNT_W-2:0] == '0);
 
-  // Every accumulator is addressed by constants, so the array stays flip-flops
+  // Every accumulator is addressed by constants, so the array stays flip-flops.
+  // Rows below PASS_ROWS take pass 0 and the others pass 1, each from the row
+  // SAD unit of its offset within the pass.
   always_ff @(posedge clk) begin
     if (stage_valid) begin
       for (int row = 0; row < WINDOW_SIDE; row++) begin
         for (int dx = 0; dx < WINDOW_SIDE; dx++) begin
           for (int quad = 0; quad < 4; quad++) begin
-            int k;
+            logic [PASS_INDEX_W-1:0] k;
             logic row_active;
             logic quad_active;
             logic [SAD8_W-1:0] sum;
-            k = stage_second ? row - PASS_ROWS : row;
-            row_active = (k >= 0) && (k < PASS_ROWS);
+            k = PASS_INDEX_W'((row >= PASS_ROWS) ? row - PASS_ROWS : row);
+            row_active = (stage_second == (row >= PASS_ROWS));
             quad_active = bottom_half ? (quad == QUAD_BL || quad == QUAD_BR) :
                 (quad == QUAD_TL || quad == QUAD_TR);
             if (row_active) begin
@@ -320,7 +325,30 @@ module pav_ime_refine
     end
   end
 
+  // Skip SAD of the rows summed so far. The bottom quadrants hold the last
+  // macroblock's sums until their first row is added.
+  logic top_summed;
+  logic bottom_summed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || begin_window || begin_skip) begin
+      top_summed    <= 1'b0;
+      bottom_summed <= 1'b0;
+    end else if (stage_valid) begin
+      if (bottom_half) bottom_summed <= 1'b1;
+      else top_summed <= 1'b1;
+    end
+  end
+
+  assign skip_partial = (top_summed ? SAD_W'(accumulators[0][0][QUAD_TL]) +
+      SAD_W'(accumulators[0][0][QUAD_TR]) : '0) + (bottom_summed ?
+      SAD_W'(accumulators[0][0][QUAD_BL]) + SAD_W'(accumulators[0][0][QUAD_BR]) : '0);
+
   assign busy        = (phase != PHASE_IDLE) || stage_valid;
+
+  // A stream that waits on rows changes nothing
+  assign active      = pull || step || stage_valid || pass0_done || pass1_done ||
+      (phase == PHASE_FILL) || (phase == PHASE_ROTATE);
   assign first_quads = accumulators[0][0];
 
   always_comb begin

@@ -164,6 +164,15 @@ module pav_ime_select
   logic [          3:0] b_row;
   logic                 b_valid;
   logic                 b_last;
+  logic [MV_COST_W-1:0] a_cost_y;
+
+  // Row cost by comparison, so that no index passes the table
+  always_comb begin
+    a_cost_y = '0;
+    for (int row = 0; row < WINDOW_SIDE; row++) begin
+      if (a_row == 4'(row)) a_cost_y = cost_y[drain_bank][row];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (a_valid) begin
@@ -185,7 +194,7 @@ module pav_ime_select
         b_sads[dx][PARTITION_8X8_FIRST+1] <= top_right;
         b_sads[dx][PARTITION_8X8_FIRST+2] <= bottom_left;
         b_sads[dx][PARTITION_8X8_FIRST+3] <= bottom_right;
-        b_mvcost[dx] <= cost_x[drain_bank][dx] + cost_y[drain_bank][a_row];
+        b_mvcost[dx] <= cost_x[drain_bank][dx] + a_cost_y;
       end
       b_row <= a_row;
     end
@@ -258,9 +267,14 @@ module pav_ime_select
     if (d_valid) begin
       for (int part = 0; part < PARTITIONS; part++) begin
         entry_t winner;
+        logic [MV_COST_W-1:0] mvcost;
         winner = pick(d_level[part][0], d_level[part][1]);
+        mvcost = '0;
+        for (int dx = 0; dx < WINDOW_SIDE; dx++) begin
+          if (winner.index == INDEX_W'(dx)) mvcost = d_mvcost[dx];
+        end
         e_winner[part] <= winner;
-        e_mvcost[part] <= d_mvcost[winner.index];
+        e_mvcost[part] <= mvcost;
       end
       e_row <= d_row;
     end

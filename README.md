@@ -160,7 +160,7 @@ per unit in `tools/README.rst`.
 |---|---|---|---|
 | Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 369.6 cycles (missed) | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
-| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 37.0%, fractional search 34.4%, intra search 14.0%, transform 51.8% (three missed) | `make test-top-measure` |
+| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 34.3%, fractional search 31.8%, intra search 14.0%, transform 51.8% (three missed) | `make test-top-measure` |
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 302 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
 | Intra search, S2 | 340 cycles | 157 cycles, 216 with port stalls | `make test-intra` |
@@ -188,10 +188,19 @@ Each line gives an open point and its reason.
    profile and the integer search budget must be measured again first.
 2. The clock enables of the integer search, the fractional search and the
    transform miss the 20% target on the static scene
-   (`measure_static_enables`, listed). Many macroblocks of that scene are
-   searched rather than early-skipped, the transform fetches its six source
-   strips one after another, and the integer search keeps its gate open
-   while it waits in the skip check.
+   (`measure_static_enables`, listed). The search units close their gates
+   while they wait on answers and window rows, and an early-skip macroblock
+   builds no coarse cost tables and reads no window rows, but 29% of the
+   macroblocks of the five P pictures are still searched, and the search
+   work of those macroblocks keeps both gates open for more than 20% of the
+   cycles. They are not early-skipped because the intra 16x16 luma DC rule of
+   the encoder specification, section 2.1 (the Hadamard transform without
+   division, shifted by qbits + 1), gives levels that the decoder's scaling
+   of clause 8.5.10 reconstructs at twice the DC residual. The reference model
+   codes the flat first macroblock of the IDR picture (180) as 232 at QP 26,
+   so the first P picture's skip SADs are over the threshold, and macroblocks
+   coded intra again keep that error. The transform fetches its six source
+   strips one after another.
 3. CABAC, intra 4x4, CBR and VBR rate control, macroblock QP variation,
    filler, the frame bit limit and column refresh are specified in
    `doc/encoder.rst` and modelled in `dv/model`, but not built in the RTL.
