@@ -29,6 +29,6 @@ package pav_win_profile_pkg;
   };
 
   // Refused request cycles in percent
-  localparam int PROFILE_REFUSED[PROFILE_PORTS] = '{35, 47, 31};
+  localparam int PROFILE_REFUSED[PROFILE_PORTS] = '{36, 47, 28};
 
 endpackage

@@ -131,18 +131,28 @@ module pav_wcache
 
   // The intra search of macroblock m + 1 reads the left column from the slot
   // of m when m was early-skip, so that slot waits for S2 to pass m + 1 too.
-  // The release is taken from the progress inputs into a register of its own,
-  // so that its compare stays off the fetch request path. The compare is
-  // written without the decrement, which is equal for S2 done past zero.
+  // The release is taken from the registered progress into a register of its
+  // own, so that its compare stays off the input ports and the fetch request
+  // path. The compare is written without the decrement, which is equal for S2
+  // done past zero. The release follows the progress a cycle later, so a
+  // release still to be taken keeps the clock on.
+  logic [MB_INDEX_W:0] release_next;
+
+  always_comb begin
+    if (s2_done == '0) begin
+      release_next = '0;
+    end else if (s2_done <= s3_done) begin
+      release_next = s2_done - 1'b1;
+    end else begin
+      release_next = s3_done;
+    end
+  end
+
   always_ff @(posedge clk_gated) begin
     if (!rst_n || clear) begin
       source_release <= '0;
-    end else if (progress.s2_done == '0) begin
-      source_release <= '0;
-    end else if (progress.s2_done <= progress.s3_done) begin
-      source_release <= progress.s2_done - 1'b1;
     end else begin
-      source_release <= progress.s3_done;
+      source_release <= release_next;
     end
   end
 
@@ -253,11 +263,13 @@ module pav_wcache
 
   logic                           fill_luma_write;
   logic       [       BANK_W-1:0] fill_luma_bank;
+  logic       [        BANKS-1:0] fill_luma_banks;
   logic       [  LUMA_ADDR_W-1:0] fill_luma_addr;
   logic       [       SLOT_W-1:0] fill_luma_data;
   logic       [       SLOT_W-1:0] fill_luma_mask;
   logic                           fill_chroma_write;
   logic       [       BANK_W-1:0] fill_chroma_bank;
+  logic       [        BANKS-1:0] fill_chroma_banks;
   logic       [CHROMA_ADDR_W-1:0] fill_chroma_addr;
   logic       [       SLOT_W-1:0] fill_chroma_data;
   logic       [       SLOT_W-1:0] fill_chroma_mask;
@@ -302,11 +314,13 @@ module pav_wcache
       .read_hold            (read_hold),
       .luma_write           (fill_luma_write),
       .luma_bank            (fill_luma_bank),
+      .luma_banks           (fill_luma_banks),
       .luma_addr            (fill_luma_addr),
       .luma_data            (fill_luma_data),
       .luma_mask            (fill_luma_mask),
       .chroma_write         (fill_chroma_write),
       .chroma_bank          (fill_chroma_bank),
+      .chroma_banks         (fill_chroma_banks),
       .chroma_addr          (fill_chroma_addr),
       .chroma_data          (fill_chroma_data),
       .chroma_mask          (fill_chroma_mask),
@@ -495,11 +509,13 @@ module pav_wcache
       .clk          (clk_gated),
       .luma_write   (fill_luma_write),
       .luma_bank    (fill_luma_bank),
+      .luma_banks   (fill_luma_banks),
       .luma_addr    (fill_luma_addr),
       .luma_data    (fill_luma_data),
       .luma_mask    (fill_luma_mask),
       .chroma_write (fill_chroma_write),
       .chroma_bank  (fill_chroma_bank),
+      .chroma_banks (fill_chroma_banks),
       .chroma_addr  (fill_chroma_addr),
       .chroma_data  (fill_chroma_data),
       .chroma_mask  (fill_chroma_mask),
@@ -528,7 +544,8 @@ module pav_wcache
   assign enable = frame.frame_start || frame.abort || (start_count != '0) || stage.start ||
                   stage_busy || stage_done || src_wake || fill_wake || (port_busy != '0) ||
                   (port_req_valid != '0) || dec_busy || dec_ime.req_valid ||
-                  (progress.s3_done != s3_done) || (progress.s2_done != s2_done);
+                  (progress.s3_done != s3_done) || (progress.s2_done != s2_done) ||
+                  (release_next != source_release);
 
   logic unused;
   assign unused = ^{dec_chroma, progress.fetched, progress.s1_done,

@@ -21,11 +21,13 @@ module pav_wcache_banks
     // Fill writes
     input  logic                                                      luma_write,
     input  logic [       BANK_W-1:0]                                  luma_bank,
+    input  logic [        BANKS-1:0]                                  luma_banks,
     input  logic [  LUMA_ADDR_W-1:0]                                  luma_addr,
     input  logic [       SLOT_W-1:0]                                  luma_data,
     input  logic [       SLOT_W-1:0]                                  luma_mask,
     input  logic                                                      chroma_write,
     input  logic [       BANK_W-1:0]                                  chroma_bank,
+    input  logic [        BANKS-1:0]                                  chroma_banks,
     input  logic [CHROMA_ADDR_W-1:0]                                  chroma_addr,
     input  logic [       SLOT_W-1:0]                                  chroma_data,
     input  logic [       SLOT_W-1:0]                                  chroma_mask,
@@ -64,10 +66,11 @@ module pav_wcache_banks
     assign dec_fill[bank]    = dec_write && (dec_bank == BANK_W'($unsigned(bank)));
   end
 
-  // A port is granted only when every bank it needs is free
+  // A port is granted only when every bank it needs is free. The fill banks
+  // come one-hot from registers, equal to the decoded ones.
   always_comb begin
-    luma_taken[0]   = luma_fill;
-    chroma_taken[0] = chroma_fill;
+    luma_taken[0]   = luma_banks;
+    chroma_taken[0] = chroma_banks;
     for (int port = 0; port < PORTS; port++) begin
       logic [BANKS-1:0] taken;
       taken = port_chroma[port] ? chroma_taken[port] : luma_taken[port];

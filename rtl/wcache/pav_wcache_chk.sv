@@ -59,9 +59,11 @@ module pav_wcache_chk
     input logic                                      release_now,
     input logic                                      fill_luma_write,
     input logic       [       BANK_W-1:0]            fill_luma_bank,
+    input logic       [        BANKS-1:0]            fill_luma_banks,
     input logic       [  LUMA_ADDR_W-1:0]            fill_luma_addr,
     input logic                                      fill_chroma_write,
     input logic       [       BANK_W-1:0]            fill_chroma_bank,
+    input logic       [        BANKS-1:0]            fill_chroma_banks,
     input logic       [CHROMA_ADDR_W-1:0]            fill_chroma_addr,
     // Read ports
     input logic       [    WIN_PORTS-1:0]            port_issue,
@@ -222,6 +224,14 @@ module pav_wcache_chk
       alloc_count, tail_count
   )));
 
+  // The registered fill banks of the arbitration are the decoded write banks
+  a_luma_fill_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_luma_banks == (fill_luma_write ? BANKS'(1) << fill_luma_bank : '0));
+  a_chroma_fill_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_chroma_banks == (fill_chroma_write ? BANKS'(1) << fill_chroma_bank : '0));
+
   // Released groups were filled in both planes
   a_release_filled :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
@@ -309,9 +319,11 @@ bind pav_wcache pav_wcache_chk #(
     .release_now           (release_now),
     .fill_luma_write       (fill_luma_write),
     .fill_luma_bank        (fill_luma_bank),
+    .fill_luma_banks       (fill_luma_banks),
     .fill_luma_addr        (fill_luma_addr),
     .fill_chroma_write     (fill_chroma_write),
     .fill_chroma_bank      (fill_chroma_bank),
+    .fill_chroma_banks     (fill_chroma_banks),
     .fill_chroma_addr      (fill_chroma_addr),
     .port_issue            (port_issue),
     .port_chroma           (port_chroma),

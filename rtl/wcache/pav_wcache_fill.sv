@@ -29,11 +29,13 @@ module pav_wcache_fill
     // Ring writes
     output logic                                    luma_write,
     output logic                [       BANK_W-1:0] luma_bank,
+    output logic                [        BANKS-1:0] luma_banks,
     output logic                [  LUMA_ADDR_W-1:0] luma_addr,
     output logic                [       SLOT_W-1:0] luma_data,
     output logic                [       SLOT_W-1:0] luma_mask,
     output logic                                    chroma_write,
     output logic                [       BANK_W-1:0] chroma_bank,
+    output logic                [        BANKS-1:0] chroma_banks,
     output logic                [CHROMA_ADDR_W-1:0] chroma_addr,
     output logic                [       SLOT_W-1:0] chroma_data,
     output logic                [       SLOT_W-1:0] chroma_mask,
@@ -116,6 +118,8 @@ module pav_wcache_fill
   logic [  MB_INDEX_W:0] last_user;
   logic [     SLOTS-1:0] tail_mask;
   logic [ SLOT_BITS-1:0] tail_slot;
+  logic [2**SLOT_BITS-1:0] luma_slots_filled;
+  logic [2**SLOT_BITS-1:0] chroma_slots_filled;
   logic                  tail_ready;
   logic                  release_due;
   logic                  release_pending;
@@ -127,7 +131,12 @@ module pav_wcache_fill
   assign reach_column = {1'b0, tail.group, 1'b1} + (MB_X_W + 1)'($unsigned(REACH));
   assign last_user_column = (reach_column < geom.width_mbs) ? reach_column : geom.width_mbs - 1'b1;
   assign last_user = (MB_INDEX_W + 1)'(tail_row_index) + (MB_INDEX_W + 1)'(last_user_column);
-  assign tail_ready = (resident != '0) && luma_filled[tail_slot] && chroma_filled[tail_slot];
+
+  // Slot numbers past the ring read as not filled
+  assign luma_slots_filled = (2 ** SLOT_BITS)'(luma_filled);
+  assign chroma_slots_filled = (2 ** SLOT_BITS)'(chroma_filled);
+  assign tail_ready = (resident != '0) && luma_slots_filled[tail_slot] &&
+      chroma_slots_filled[tail_slot];
   assign release_due = run && last_user_valid && tail_ready && (s3_done > last_user_q);
 
   // Last reader of the tail group, registered for timing and renewed after
@@ -233,6 +242,7 @@ module pav_wcache_fill
       .rd               (rd_luma),
       .write_valid      (luma_write),
       .write_bank       (luma_bank),
+      .write_banks      (luma_banks),
       .write_addr       (luma_addr),
       .write_data       (luma_data),
       .write_mask       (luma_mask),
@@ -269,6 +279,7 @@ module pav_wcache_fill
       .rd               (rd_chroma),
       .write_valid      (chroma_write),
       .write_bank       (chroma_bank),
+      .write_banks      (chroma_banks),
       .write_addr       (chroma_addr),
       .write_data       (chroma_data),
       .write_mask       (chroma_mask),

@@ -29,6 +29,7 @@ module pav_wcache_fill_plane
     // Ring write
     output logic                                    write_valid,
     output logic                [       BANK_W-1:0] write_bank,
+    output logic                [        BANKS-1:0] write_banks,
     output logic                [   ADDR_W_RAM-1:0] write_addr,
     output logic                [       SLOT_W-1:0] write_data,
     output logic                [       SLOT_W-1:0] write_mask,
@@ -352,6 +353,22 @@ module pav_wcache_fill_plane
     assign write_data = {beat_data, beat_data};
     assign write_mask   = beat_index[0] ? {{DATA_W{1'b1}}, {DATA_W{1'b0}}} :
                                           {{DATA_W{1'b0}}, {DATA_W{1'b1}}};
+  end
+
+  // The bank of the next beat is also kept one-hot in a register, because the
+  // bank arbitration of the read ports starts from it
+  logic              next_column;
+  logic [BANK_W-1:0] next_bank;
+
+  assign next_column = (BEATS_PER_SLOT == 1) ? beat[0] : beat[BEAT_INDEX_W-1];
+  assign next_bank   = BANK_W'({burst_head.slot_group, next_column});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || !rd.r_valid) begin
+      write_banks <= '0;
+    end else begin
+      write_banks <= BANKS'(1) << next_bank;
+    end
   end
 
   assign write_slot = {beat_burst.slot_group, beat_column};

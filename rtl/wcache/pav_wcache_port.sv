@@ -297,10 +297,13 @@ module pav_wcache_port
     // verilator lint_on UNUSEDSIGNAL
     map_t                  result;
     logic [SLOT_INDEX_W:0] slot;
-    logic [     SLOTS-1:0] filled;
-    logic                  filled_ok;
-    logic [    BANK_W-1:0] bank;
-    filled = (request.chroma ? chroma_filled : luma_filled) & ~release_mask;
+    logic [       SLOTS-1:0] usable;
+    logic [2**SLOT_BITS-1:0] filled;
+    logic                    filled_ok;
+    logic [      BANK_W-1:0] bank;
+    // Slot numbers past the ring read as not filled
+    usable = (request.chroma ? chroma_filled : luma_filled) & ~release_mask;
+    filled = (2 ** SLOT_BITS)'(usable);
 
     result = '0;
     result.two_pass = DEC && (request.col_last == COL_LAST);
@@ -536,10 +539,15 @@ module pav_wcache_port
     end
   end
 
+  // Positions past the buffer read zero
+  logic [2**POSITION_W-1:0][7:0] buffer_bytes;
+
+  assign buffer_bytes = (2 ** POSITION_W * 8)'(columns);
+
   always_ff @(posedge clk) begin
     if (assemble_valid) begin
       for (int i = 0; i < OUT_BYTES; i++) begin
-        resp_data[i*8+:8] <= columns[8*int'(assemble_positions[i])+:8];
+        resp_data[i*8+:8] <= buffer_bytes[assemble_positions[i]];
       end
     end
   end

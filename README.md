@@ -158,18 +158,18 @@ per unit in `tools/README.rst`.
 
 | Measure | Target | Result | Make target |
 |---|---|---|---|
-| Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 369.6 cycles (missed) | `make test-top-measure` |
+| Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 369.9 cycles (missed) | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
-| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 34.3%, fractional search 31.8%, intra search 14.0%, transform 51.8% (three missed) | `make test-top-measure` |
-| Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 302 at the window cache profile under bank contention | `make test-ime` |
+| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 34.4%, fractional search 31.7%, intra search 14.0%, transform 51.9% (three missed) | `make test-top-measure` |
+| Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 312 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
 | Intra search, S2 | 340 cycles | 157 cycles, 216 with port stalls | `make test-intra` |
 | Transform and reconstruction, S3 | 340 cycles | 214 (intra 16x16 and I_PCM re-coding), 170 (inter), at QP 0 to 3 | `make test-tq` |
 | Motion compensation, S3 | inside 340 cycles | 87 cycles from decision to done | `make test-mc` |
 | Deblocking, S4 | 300 cycles | 255 cycles | `make test-dbk` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
-| Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, transform) and 0.03 ns (integer search), not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme` |
+| Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 22 at the 99th percentile (default build) | `make test-wcache` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, transform) and 0.04 ns (integer search). Only the window cache, integer search and fractional search were run again on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
 | Formal proofs | every proof passes | 6 of 6 pass, 4 unbounded and 2 bounded (depths in the test plan) | `make formal` |
 | Wall time of `make check` from a clean clone, 8 cores | 10 minutes | 8 min 51 s and 11 min 8 s of wall time in two runs (54 and 67 min of CPU time), so the aim is not always met | `.ci/run` |
@@ -180,12 +180,20 @@ Each line gives an open point and its reason.
 
 1. Cycles per macroblock miss the target (`measure_cycles_per_macroblock`,
    listed in `dv/top/known_failures.tsv`). The fractional search sets the
-   rate at about 366 cycles per macroblock from start to done, against 290 in its unit
-   test, because its window reads wait behind the integer search, which the
-   window banks grant first. Granting the fractional search ahead of motion
-   compensation gave 352.6 cycles in a trial, but it raises the integer
-   search's read latency above the profile that `make test-ime` uses, so the
-   profile and the integer search budget must be measured again first.
+   rate at about 366 cycles per macroblock from start to done, against 290
+   in its unit test, because its window reads wait behind the integer search
+   and motion compensation, in the order in which the window banks grant
+   them. Two other arbitrations were tried with `make test-top-measure`.
+   Granting the fractional search ahead of motion compensation gave 374.8
+   cycles, because motion compensation then holds S3 at 359 cycles. Letting
+   the two take turns after the integer search gave 346.4 cycles, with the
+   integer search profile measured again and `make test-wcache` and `make
+   test-ime` passing, but `make test-top-encode` then hangs in
+   `axi_write_error`. After the abort the intra search waits in its abort
+   state for a source read that the window cache dropped at the abort,
+   because its count of reads in flight does not restart at an abort as the
+   integer search's does. The turn-taking arbitration stays out of the tree
+   until the intra search handles that case.
 2. The clock enables of the integer search, the fractional search and the
    transform miss the 20% target on the static scene
    (`measure_static_enables`, listed). The search units close their gates
@@ -225,19 +233,21 @@ Each line gives an open point and its reason.
 7. The window banks grant the integer search port first, then motion
    compensation and the fractional search. With every reader at full rate
    (`make test-wcache`), motion compensation and fractional search reads wait
-   154 and 230 cycles at the 99th percentile. The fractional search and
+   147 and 231 cycles at the 99th percentile. The fractional search and
    motion compensation unit tests do not run at that profile. The profile
    that `make test-ime` uses was measured with testbench readers, not with
    the real units.
 8. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
-   transform, 0.03 ns for the integer search, 0.12 ns for the window cache.
-9. The synthesis warning check of `make synth` waives reads past the end of
-   an array in the window cache (4), the integer search (4) and the
-   transform (1), and constant register bits in those units and the
-   fractional search, listed in `tools/synth_waivers.tsv` as not fixed yet.
-   `make synth` was last run unit by unit before the final merges of the
-   window cache, integer search, transform and mode decision changes, and
-   has not been repeated on the merged tree.
+   transform, 0.04 ns for the integer search.
+9. The synthesis warning check of `make synth` waives a read past the end of
+   an array in the transform and constant register bits in several units,
+   listed in `tools/synth_waivers.tsv`. Those of the transform are listed as
+   not fixed yet. The constant bits of the window cache, the integer search
+   and the fractional search stay waived with their reasons, because they are
+   pipeline bits that the arithmetic or the port fixes, and removing them
+   means narrowing those registers field by field. `make synth` as a whole
+   has not been repeated on the merged tree. `make synth-wcache`, `make
+   synth-ime` and `make synth-fme` were, and they pass.
 10. The transform has no search-range parameter and asserts no range on the
     decision vectors. Mode decision, motion compensation, the integer search
     and the fractional search assert the configured range.
