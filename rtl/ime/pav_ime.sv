@@ -595,7 +595,7 @@ module pav_ime
   // Waits with the clock gate closed
   // ---------------------------------------------------------------------------
 
-  // In these states the unit only waits for answers and window rows. No
+  // In these states the unit waits for answers and window rows. No
   // register changes in a cycle without a pulse, a handshake, a response,
   // work in a submodule or a state change, so such cycles get no edge.
   logic pulses;
@@ -615,6 +615,7 @@ module pav_ime
     case (state)
       S_FRONT:     leaving = qp_received && (skip_received || !skip_expected);
       S_SKIP_PASS: leaving = window_early || pass0_done || skip_ruled_out;
+      S_WIN_PASS0: leaving = pass0_done;
       S_QUIESCE:   leaving = ports_idle && !requests_stop;
       default:     leaving = 1'b1;
     endcase

@@ -160,7 +160,7 @@ per unit in `tools/README.rst`.
 |---|---|---|---|
 | Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 369.9 cycles (missed) | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
-| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 34.4%, fractional search 31.7%, intra search 14.0%, transform 51.9% (three missed) | `make test-top-measure` |
+| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 33.8%, fractional search 31.7%, intra search 14.0%, transform 51.9% (three missed) | `make test-top-measure` |
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 312 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
 | Intra search, S2 | 340 cycles | 157 cycles, 216 with port stalls | `make test-intra` |
