@@ -209,17 +209,35 @@ Each line gives an open point and its reason.
 
 1. Cycles per macroblock miss the target (`measure_cycles_per_macroblock`,
    listed in `dv/top/known_failures.tsv`). The fractional search sets the
-   rate at about 366 cycles per macroblock from start to done, against 290 in its unit
-   test, because its window reads wait behind the integer search, which the
-   window banks grant first. Granting the fractional search ahead of motion
-   compensation gave 352.6 cycles in a trial, but it raises the integer
-   search's read latency above the profile that `make test-ime` uses, so the
-   profile and the integer search budget must be measured again first.
-2. The clock enables of the integer search and the transform miss the 20%
-   target on the static scene (`measure_static_enables`, listed). Every P
-   macroblock of that scene is early-skipped, but the transform fetches its
-   six source strips one after another, and the integer search keeps its
-   gate open while it waits in the skip check.
+   rate at about 366 cycles per macroblock from start to done, against 290
+   in its unit test, because its window reads wait behind the integer search
+   and motion compensation, in the order in which the window banks grant
+   them. Two other arbitrations were tried with `make test-top-measure`.
+   Granting the fractional search ahead of motion compensation gave 374.8
+   cycles, because motion compensation then holds S3 at 359 cycles. Letting
+   the two take turns after the integer search gave 346.4 cycles, with the
+   integer search profile measured again and `make test-wcache` and `make
+   test-ime` passing, but `make test-top-encode` then hangs in
+   `axi_write_error`. After the abort the intra search waits in its abort
+   state for a source read that the window cache dropped at the abort,
+   because its count of reads in flight does not restart at an abort as the
+   integer search's does. The turn-taking arbitration stays out of the tree
+   until the intra search handles that case.
+2. The clock enables of the integer search, the fractional search and the
+   transform miss the 20% target on the static scene
+   (`measure_static_enables`, listed). The search units close their gates
+   while they wait on answers and window rows, and an early-skip macroblock
+   builds no coarse cost tables and reads no window rows, but 29% of the
+   macroblocks of the five P pictures are still searched, and the search
+   work of those macroblocks keeps both gates open for more than 20% of the
+   cycles. They are not early-skipped because the intra 16x16 luma DC rule of
+   the encoder specification, section 2.1 (the Hadamard transform without
+   division, shifted by qbits + 1), gives levels that the decoder's scaling
+   of clause 8.5.10 reconstructs at twice the DC residual. The reference model
+   codes the flat first macroblock of the IDR picture (180) as 232 at QP 26,
+   so the first P picture's skip SADs are over the threshold, and macroblocks
+   coded intra again keep that error. The transform fetches its six source
+   strips one after another.
 3. The CABAC slice data path of the entropy coder, CBR and VBR rate
    control, macroblock QP variation, filler, the frame bit limit and
    column refresh are specified in `doc/encoder.rst` and modelled in
@@ -250,22 +268,21 @@ Each line gives an open point and its reason.
 7. The window banks grant the integer search port first, then motion
    compensation and the fractional search. With every reader at full rate
    (`make test-wcache`), motion compensation and fractional search reads wait
-   154 and 230 cycles at the 99th percentile. The fractional search and
+   147 and 231 cycles at the 99th percentile. The fractional search and
    motion compensation unit tests do not run at that profile. The profile
    that `make test-ime` uses was measured with testbench readers, not with
    the real units.
-8. The setup margins at 96 MHz are small: 0.01 ns for the transform, 0.03 ns
-   for the integer search, 0.09 ns for mode decision, 0.10 ns for the intra
-   search and 0.12 ns for the window cache.
-9. The synthesis warning check of `make synth` waives reads past the end of
-   an array in the window cache (4), the integer search (4) and the
-   transform (1), and constant register bits in those units and the
-   fractional search, listed in `tools/synth_waivers.tsv` as not fixed yet.
-   `make synth` was last run unit by unit before the final merges of the
-   window cache, integer search, transform and mode decision changes, and
-   has not been repeated on the merged tree. Only the intra search, mode
-   decision and the transform were synthesized again after intra 4x4
-   (`make synth-intra`, `make synth-md`, `make synth-tq`).
+8. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
+   transform, 0.04 ns for the integer search.
+9. The synthesis warning check of `make synth` waives a read past the end of
+   an array in the transform and constant register bits in several units,
+   listed in `tools/synth_waivers.tsv`. Those of the transform are listed as
+   not fixed yet. The constant bits of the window cache, the integer search
+   and the fractional search stay waived with their reasons, because they are
+   pipeline bits that the arithmetic or the port fixes, and removing them
+   means narrowing those registers field by field. `make synth` as a whole
+   has not been repeated on the merged tree. `make synth-wcache`, `make
+   synth-ime` and `make synth-fme` were, and they pass.
 10. The transform has no search-range parameter and asserts no range on the
     decision vectors. Mode decision, motion compensation, the integer search
     and the fractional search assert the configured range.
