@@ -5,6 +5,7 @@
 
 module pav_rc
   import pav_pkg::*;
+  import pav_rc_pkg::*;
 (
     input logic             clk,
     input logic             rst_n,
@@ -12,60 +13,90 @@ module pav_rc
           pav_rc_if.rc      rc
 );
 
+  logic clk_unit;
+  logic clock_enable;
+  logic frame_busy;
+  logic mb_busy;
+
   // ---------------------------------------------------------------------------
-  // Frame QP
+  // Clock gate
   // ---------------------------------------------------------------------------
 
-  logic            frame_qp_valid_q;
-  logic [QP_W-1:0] frame_qp_q;
-  logic [QP_W-1:0] requested_qp;
+  assign clock_enable = frame_busy || mb_busy || rc.frame_qp_req || frame.frame_start ||
+      frame.abort || rc.frame_bits_valid || rc.mb_bits_valid || rc.mb_qp_req;
 
-  // Fixed QP by picture type; the other modes take the same value until
-  // their CPB model is built
-  assign requested_qp = (rc.frame_type == FRAME_P) ? rc.coding.qp_p : rc.coding.qp_i;
+  pav_clk_gate u_clk_gate (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable     (clock_enable),
+      .test_enable(1'b0),
+      .clk_gated  (clk_unit)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      frame_qp_valid_q <= 1'b0;
-      frame_qp_q       <= '0;
-    end else begin
-      frame_qp_valid_q <= rc.frame_qp_req && !frame_qp_valid_q;
-      if (rc.frame_qp_req) begin
-        frame_qp_q <= requested_qp;
-      end
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Frame model
+  // ---------------------------------------------------------------------------
 
-  assign rc.frame_qp_valid = frame_qp_valid_q;
-  assign rc.frame_qp       = frame_qp_q;
+  logic                  rate_on;
+  logic [  TARGET_W-1:0] mb_target;
+  logic [ PRODUCT_W-1:0] target_total;
+  logic [ PRODUCT_W-1:0] rate_total;
+  logic                  prepared;
+  logic [COUNT_MB_W-1:0] mb_count;
+
+  assign mb_count = COUNT_MB_W'(frame.cfg.width_mbs * frame.cfg.height_mbs);
+
+  pav_rc_frame u_frame (
+      .clk         (clk_unit),
+      .rst_n       (rst_n),
+      .qp_req      (rc.frame_qp_req),
+      .req_type    (rc.frame_type),
+      .req_coding  (rc.coding),
+      .qp_valid    (rc.frame_qp_valid),
+      .qp          (rc.frame_qp),
+      .frame_start (frame.frame_start),
+      .mb_count    (mb_count),
+      .bits_valid  (rc.frame_bits_valid),
+      .bits        (rc.frame_bits),
+      .filler_valid(rc.filler_valid),
+      .filler_bytes(rc.filler_bytes),
+      .rate_on     (rate_on),
+      .mb_target   (mb_target),
+      .target_total(target_total),
+      .rate_total  (rate_total),
+      .prepared    (prepared),
+      .busy        (frame_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // Macroblock QP
   // ---------------------------------------------------------------------------
 
-  logic mb_qp_valid_q;
+  pav_rc_mb u_mb (
+      .clk         (clk_unit),
+      .rst_n       (rst_n),
+      .frame_start (frame.frame_start),
+      .abort_frame (frame.abort),
+      .cfg         (frame.cfg),
+      .rate_on     (rate_on),
+      .mb_target   (mb_target),
+      .target_total(target_total),
+      .rate_total  (rate_total),
+      .prepared    (prepared),
+      .bits_valid  (rc.mb_bits_valid),
+      .bits        (rc.mb_bits),
+      .qp_req      (rc.mb_qp_req),
+      .qp_pos      (rc.mb_qp_pos),
+      .qp_valid    (rc.mb_qp_valid),
+      .qp          (rc.mb_qp),
+      .force_intra (rc.mb_force_intra),
+      .forced      (rc.mb_forced),
+      .busy        (mb_busy)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mb_qp_valid_q <= 1'b0;
-    end else begin
-      mb_qp_valid_q <= rc.mb_qp_req && !frame.abort;
-    end
-  end
-
-  assign rc.mb_qp_valid    = mb_qp_valid_q;
-  assign rc.mb_qp          = frame.cfg.frame_qp;
-  assign rc.mb_force_intra = 1'b0;
-  assign rc.mb_forced      = 1'b0;
-  assign rc.filler_valid   = 1'b0;
-  assign rc.filler_bytes   = '0;
-
-  // Bit counts feed the CPB model of the later modes
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{rc.frame_bits_valid, rc.frame_bits, rc.mb_bits_valid, rc.mb_bits,
-                           rc.mb_qp_pos, frame.frame_start, frame.frame_active, frame.cfg,
-                           rc.coding};
+  assign unused_inputs = ^{frame.frame_active};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -1,0 +1,174 @@
+// -----------------------------------------------------------------------------
+// pav_rc_ref.cpp
+// Rate control arithmetic of the model for the unit testbench
+// -----------------------------------------------------------------------------
+#include <algorithm>
+#include <cstdint>
+#include <deque>
+
+namespace {
+
+// -----------------------------------------------------------------------------
+// State of the CPB model and of the current picture
+// -----------------------------------------------------------------------------
+struct RateState {
+  bool                valid      = false;
+  int                 mode       = 0;
+  int                 frame_rate = 0;
+  int                 bound      = 0;
+  int64_t             bitrate    = 0;
+  int64_t             cpb_size   = 0;
+  int64_t             level      = 0;
+  int                 qp_p       = 0;
+  std::deque<int64_t> history;
+
+  // picture
+  bool    idr          = true;
+  int     qp_min       = 0;
+  int     qp_max       = 51;
+  int     frame_qp     = 26;
+  int64_t target       = 0;
+  int     width_mbs    = 1;
+  int     count        = 1;
+  int     column       = -1;
+  int     p_since_idr  = 0;
+  int     pic_bound    = 2;
+};
+
+RateState state;
+
+int64_t ceil_div(int64_t numerator, int64_t denominator) {
+  int64_t quotient = numerator / denominator;
+  if ((numerator % denominator != 0) && ((numerator < 0) == (denominator < 0))) quotient++;
+  return quotient;
+}
+
+bool rate_enabled() { return state.mode == 1 || state.mode == 2; }
+
+}  // namespace
+
+// -----------------------------------------------------------------------------
+// DPI functions
+// -----------------------------------------------------------------------------
+extern "C" void pav_rc_ref_reset() { state = RateState(); }
+
+// Frame QP of section 9.3 or 9.4 for the next picture
+extern "C" int pav_rc_ref_request(int idr, int mode, int frame_rate, int bound, long long bitrate_bits,
+                                  long long cpb_bits, int qp_i, int qp_p, int qp_min, int qp_max) {
+  RateState    &s        = state;
+  const int64_t bitrate  = bitrate_bits;
+  const int64_t cpb_size = cpb_bits;
+  if (!s.valid || mode != s.mode || frame_rate != s.frame_rate || bound != s.bound ||
+      bitrate != s.bitrate || cpb_size != s.cpb_size) {
+    s.valid      = true;
+    s.mode       = mode;
+    s.frame_rate = frame_rate;
+    s.bound      = bound;
+    s.bitrate    = bitrate;
+    s.cpb_size   = cpb_size;
+    s.level      = 0;
+    s.qp_p       = qp_p;
+    s.history.clear();
+  }
+  s.idr       = idr != 0;
+  s.qp_min    = qp_min;
+  s.qp_max    = qp_max;
+  s.pic_bound = bound;
+  if (rate_enabled()) {
+    const int64_t f = frame_rate;
+    int64_t       t = bitrate - ((s.level - ((f * cpb_size) >> 1)) >> 3);
+    s.target        = std::max(bitrate >> 2, std::min(2 * bitrate, t));
+    s.frame_qp      = s.idr ? std::max(qp_min, std::min(qp_max, s.qp_p - 2)) : s.qp_p;
+  } else {
+    s.frame_qp = s.idr ? qp_i : qp_p;
+  }
+  return s.frame_qp;
+}
+
+// Picture start: size and the refresh column of section 9.6
+extern "C" void pav_rc_ref_begin(int width_mbs, int height_mbs, int refresh_enable) {
+  RateState &s = state;
+  s.width_mbs  = width_mbs;
+  s.count      = width_mbs * height_mbs;
+  if (s.idr) {
+    s.p_since_idr = 0;
+  } else {
+    s.p_since_idr++;
+  }
+  s.column = (!s.idr && refresh_enable) ? (s.p_since_idr - 1) % width_mbs : -1;
+}
+
+// Macroblock QP of section 9.5 from S(n); returns qp | force_intra << 8
+extern "C" int pav_rc_ref_mb(int index, long long spent_bits) {
+  const int64_t spent = spent_bits;
+  RateState &s     = state;
+  const int  delay = 8;
+  int        qp    = s.frame_qp;
+  if (rate_enabled()) {
+    const int64_t tf    = s.idr ? 4 * s.target : s.target;
+    int           delta = 0;
+    if (index >= delay) {
+      const int64_t deviation = int64_t(s.frame_rate) * spent * s.count - tf * (index - delay + 1);
+      const int64_t scale     = tf * s.count;
+      if (4 * deviation >= scale) {
+        delta = 2;
+      } else if (8 * deviation >= scale) {
+        delta = 1;
+      } else if (4 * deviation <= -scale) {
+        delta = -2;
+      } else if (8 * deviation <= -scale) {
+        delta = -1;
+      }
+    }
+    delta = std::max(-s.pic_bound, std::min(s.pic_bound, delta));
+    qp    = std::max(s.qp_min, std::min(s.qp_max, s.frame_qp + delta));
+  }
+  const bool force_intra = s.column >= 0 && (index % s.width_mbs) == s.column;
+  return qp | (force_intra ? 1 << 8 : 0);
+}
+
+// Picture end with its size in bits; returns the filler in bytes
+extern "C" long long pav_rc_ref_end(long long size_bits) {
+  const int64_t size = size_bits;
+  RateState &s = state;
+  if (!rate_enabled()) return 0;
+  const bool    cbr          = s.mode == 1;
+  const int64_t f            = s.frame_rate;
+  const bool    history_full = cbr && int64_t(s.history.size()) == f - 1;
+  int64_t       window       = 0;
+  if (history_full)
+    for (int64_t entry : s.history) window += entry;
+  int64_t filler = 0;
+  if (cbr) {
+    int64_t shortfall = std::max<int64_t>(0, ceil_div(s.bitrate - s.level, f) - size);
+    if (history_full) shortfall = std::max(shortfall, s.bitrate - (s.bitrate >> 5) - window - size);
+    filler = 8 * ceil_div(shortfall, 8);
+    if (filler != 0) filler = std::max<int64_t>(filler, 56);
+    s.level += f * (size + filler) - s.bitrate;
+  } else {
+    s.level = std::max<int64_t>(0, s.level + f * size - s.bitrate);
+  }
+  if (!s.idr) {
+    const int64_t scaled = 64 * f * size;
+    int           step   = 0;
+    if (scaled >= 102 * s.target) {
+      step = 3;
+    } else if (scaled >= 81 * s.target) {
+      step = 2;
+    } else if (scaled >= 72 * s.target) {
+      step = 1;
+    } else if (scaled <= 40 * s.target) {
+      step = -3;
+    } else if (scaled <= 51 * s.target) {
+      step = -2;
+    } else if (scaled <= 57 * s.target) {
+      step = -1;
+    }
+    s.qp_p = std::max(s.qp_min, std::min(s.qp_max, s.qp_p + step));
+  }
+  if (cbr) {
+    s.history.push_back(size + filler);
+    while (int64_t(s.history.size()) > f - 1) s.history.pop_front();
+  }
+  return filler / 8;
+}

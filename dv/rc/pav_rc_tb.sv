@@ -1,0 +1,322 @@
+// -----------------------------------------------------------------------------
+// pav_rc_tb.sv
+// Rate control testbench against the model arithmetic
+// -----------------------------------------------------------------------------
+
+module pav_rc_tb
+  import pav_pkg::*;
+#(
+    parameter int PICTURES = 600,
+    parameter int SEED = 1
+);
+
+  localparam int WATCHDOG_CYCLES = 20_000_000;
+  localparam int ANSWER_TIMEOUT = 200;
+  localparam int DELAY = 8;
+
+  // ---------------------------------------------------------------------------
+  // Reference
+  // ---------------------------------------------------------------------------
+
+  import "DPI-C" function void pav_rc_ref_reset();
+  import "DPI-C" function int pav_rc_ref_request(
+    input int      idr,
+    input int      mode,
+    input int      frame_rate,
+    input int      bound,
+    input longint  bitrate,
+    input longint  cpb_size,
+    input int      qp_i,
+    input int      qp_p,
+    input int      qp_min,
+    input int      qp_max
+  );
+  import "DPI-C" function void pav_rc_ref_begin(
+    input int width_mbs,
+    input int height_mbs,
+    input int refresh_enable
+  );
+  import "DPI-C" function int pav_rc_ref_mb(
+    input int     index,
+    input longint spent
+  );
+  import "DPI-C" function longint pav_rc_ref_end(input longint size);
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and the unit
+  // ---------------------------------------------------------------------------
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  int     errors;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL pav_rc_tb: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  pav_frame_if frame ();
+  pav_rc_if rc ();
+
+  pav_rc dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .frame(frame.unit),
+      .rc   (rc.rc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+
+  task automatic idle_inputs();
+    rc.frame_qp_req     = 1'b0;
+    rc.frame_bits_valid = 1'b0;
+    rc.mb_bits_valid    = 1'b0;
+    rc.mb_qp_req        = 1'b0;
+    frame.frame_start   = 1'b0;
+    frame.abort         = 1'b0;
+    frame.frame_active  = 1'b0;
+  endtask
+
+  // Waits at most ANSWER_TIMEOUT cycles for an answer of the unit
+  `define PAV_RC_WAIT(SIGNAL, WHAT) \
+    begin \
+      int waited; \
+      waited = 0; \
+      while (!(SIGNAL)) begin \
+        @(negedge clk); \
+        waited++; \
+        if (waited > ANSWER_TIMEOUT) begin \
+          $display("FAIL pav_rc_tb: no %s after %0d cycles", WHAT, waited); \
+          $finish; \
+        end \
+      end \
+    end
+
+  function automatic int pick(input int low, input int high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pictures
+  // ---------------------------------------------------------------------------
+
+  coding_cfg_t coding;
+  int          width_mbs;
+  int          height_mbs;
+  longint      bits_after[];
+  int          pushed;
+  int          checked_mbs;
+  int          filler_pictures;
+  int          raised_mbs;
+  int          lowered_mbs;
+  int          forced_intra_mbs;
+
+  task automatic new_config(input bit first);
+    int rate_kind;
+    coding.rc_mode = rc_mode_e'(pick(0, 9) < 2 ? 0 : pick(1, 2));
+    rate_kind = pick(0, 3);
+    coding.rc_frame_rate = 8'(rate_kind == 0 ? pick(1, 4) : rate_kind == 1 ? 255 : pick(5, 60));
+    coding.rc_bitrate    = 32'(pick(20_000, 4_000_000));
+    if (pick(0, 9) == 0) coding.rc_bitrate = 32'hffff_0000 + 32'(pick(0, 65535));
+    coding.rc_cpb_size   = 32'(longint'(coding.rc_bitrate) * pick(1, 40) / 8);
+    if (coding.rc_cpb_size == 0) coding.rc_cpb_size = 1;
+    coding.mb_qp_bound = 4'(pick(0, 6));
+    coding.qp_min      = 6'(pick(0, 30));
+    coding.qp_max      = 6'(pick(int'(coding.qp_min), 51));
+    coding.qp_i        = 6'(pick(0, 51));
+    coding.qp_p        = 6'(pick(0, 51));
+    if (first || pick(0, 2) == 0) begin
+      width_mbs  = pick(1, 22);
+      height_mbs = pick(1, 18);
+    end
+  endtask
+
+  task automatic run_picture(input bit idr);
+    int     expected_qp;
+    logic [QP_W-1:0] frame_qp;
+    int     expected_mb;
+    longint expected_filler;
+    longint spent;
+    longint size;
+    int     per_mb;
+    int     count;
+
+    // Frame QP
+    coding.refresh_enable = 1'(pick(0, 2) != 0);
+    if (pick(0, 7) == 0) begin
+      coding.qp_min = 6'(pick(0, 30));
+      coding.qp_max = 6'(pick(int'(coding.qp_min), 51));
+    end
+    expected_qp = pav_rc_ref_request(int'(idr), int'(coding.rc_mode), int'(coding.rc_frame_rate),
+                                     int'(coding.mb_qp_bound), longint'(coding.rc_bitrate),
+                                     longint'(coding.rc_cpb_size), int'(coding.qp_i),
+                                     int'(coding.qp_p), int'(coding.qp_min),
+                                     int'(coding.qp_max));
+    rc.frame_type   = idr ? FRAME_IDR : FRAME_P;
+    rc.coding       = coding;
+    rc.frame_qp_req = 1'b1;
+    @(negedge clk);
+    rc.frame_qp_req = 1'b0;
+    `PAV_RC_WAIT(rc.frame_qp_valid, "frame QP")
+    frame_qp = rc.frame_qp;
+    @(negedge clk);
+    rc.coding = '0;
+    if (int'(frame_qp) != expected_qp) begin
+      $display("ERROR frame QP %0d, expected %0d (mode %0d)", frame_qp, expected_qp,
+               coding.rc_mode);
+      errors++;
+    end
+    repeat (pick(1, 5)) @(negedge clk);
+
+    // Frame start
+    frame.cfg                     = '0;
+    frame.cfg.coding              = coding;
+    frame.cfg.frame_type          = idr ? FRAME_IDR : FRAME_P;
+    frame.cfg.frame_qp            = frame_qp;
+    frame.cfg.width_mbs           = (MB_X_W + 1)'(width_mbs);
+    frame.cfg.height_mbs          = (MB_Y_W + 1)'(height_mbs);
+    frame.frame_start             = 1'b1;
+    frame.frame_active            = 1'b1;
+    pav_rc_ref_begin(width_mbs, height_mbs, int'(coding.refresh_enable));
+    @(negedge clk);
+    frame.frame_start = 1'b0;
+
+    // Macroblocks with bits(k) pushed D behind, sometimes early
+    count  = width_mbs * height_mbs;
+    bits_after = new[count];
+    per_mb = int'(longint'(coding.rc_bitrate) / (longint'(coding.rc_frame_rate) * count));
+    // Sizes follow the QP roughly, as coded pictures do
+    per_mb = per_mb * pick(2, 14) / 8;
+    if (frame_qp < 24) per_mb = per_mb * 2;
+    if (frame_qp > 36) per_mb = per_mb / 2;
+    if (idr) per_mb = per_mb * 3;
+    if (per_mb > 4000) per_mb = 4000;
+    spent  = 0;
+    pushed = 0;
+    for (int n = 0; n < count; n++) begin
+      while (pushed <= n - DELAY || (pushed < n && pick(0, 3) == 0)) begin
+        rc.mb_bits_valid = 1'b1;
+        rc.mb_bits       = BITS_W'(bits_after[pushed]);
+        @(negedge clk);
+        rc.mb_bits_valid = 1'b0;
+        pushed++;
+      end
+      rc.mb_qp_pos       = '0;
+      rc.mb_qp_pos.index = MB_INDEX_W'(n);
+      rc.mb_qp_pos.x     = MB_X_W'(n % width_mbs);
+      rc.mb_qp_pos.y     = MB_Y_W'(n / width_mbs);
+      rc.mb_qp_req       = 1'b1;
+      expected_mb = pav_rc_ref_mb(n, n >= DELAY ? bits_after[n-DELAY] : 0);
+      @(negedge clk);
+      rc.mb_qp_req = 1'b0;
+      `PAV_RC_WAIT(rc.mb_qp_valid, "macroblock QP")
+      if (int'(rc.mb_qp) != (expected_mb & 255) ||
+          int'(rc.mb_force_intra) != ((expected_mb >> 8) & 1) || rc.mb_forced) begin
+        $display("ERROR macroblock %0d: QP %0d intra %0d forced %0d, expected QP %0d intra %0d",
+                 n, rc.mb_qp, rc.mb_force_intra, rc.mb_forced, expected_mb & 255,
+                 (expected_mb >> 8) & 1);
+        errors++;
+      end
+      checked_mbs++;
+      if (int'(rc.mb_qp) > int'(frame.cfg.frame_qp)) raised_mbs++;
+      if (int'(rc.mb_qp) < int'(frame.cfg.frame_qp)) lowered_mbs++;
+      if (rc.mb_force_intra) forced_intra_mbs++;
+      spent += pick(0, 2 * per_mb + 1);
+      if (pick(0, 40) == 0) spent += pick(0, 20 * per_mb + 1);
+      bits_after[n] = spent;
+    end
+    while (pushed < count) begin
+      rc.mb_bits_valid = 1'b1;
+      rc.mb_bits       = BITS_W'(bits_after[pushed]);
+      @(negedge clk);
+      rc.mb_bits_valid = 1'b0;
+      pushed++;
+    end
+
+    // Access unit size, then filler in CBR
+    size = 8 * ((spent + pick(0, 7)) / 8 + pick(8, 60));
+    if (pick(0, 30) == 0) size = 8 * pick(1, 20);
+    expected_filler = pav_rc_ref_end(size);
+    rc.frame_bits_valid = 1'b1;
+    rc.frame_bits       = BITS_W'(size);
+    @(negedge clk);
+    rc.frame_bits_valid = 1'b0;
+    if (coding.rc_mode == RC_CBR) begin
+      `PAV_RC_WAIT(rc.filler_valid, "filler")
+      if (longint'(rc.filler_bytes) != expected_filler) begin
+        $display("ERROR filler %0d bytes, expected %0d", rc.filler_bytes, expected_filler);
+        errors++;
+      end
+      if (expected_filler != 0) filler_pictures++;
+    end
+    repeat (pick(1, 30)) @(negedge clk);
+    frame.frame_active = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  int rate_pictures;
+  int cbr_pictures;
+
+  initial begin
+    bit idr;
+    void'($urandom(SEED));
+    errors           = 0;
+    checked_mbs      = 0;
+    filler_pictures  = 0;
+    raised_mbs       = 0;
+    lowered_mbs      = 0;
+    forced_intra_mbs = 0;
+    rate_pictures    = 0;
+    cbr_pictures     = 0;
+    coding           = '0;
+    rc.coding        = '0;
+    rc.frame_type    = FRAME_IDR;
+    rc.frame_bits    = '0;
+    rc.mb_bits       = '0;
+    rc.mb_qp_pos     = '0;
+    frame.cfg        = '0;
+    idle_inputs();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    pav_rc_ref_reset();
+    new_config(1'b1);
+    idr = 1'b1;
+    for (int picture = 0; picture < PICTURES; picture++) begin
+      if (coding.rc_mode != RC_FIXED_QP) rate_pictures++;
+      if (coding.rc_mode == RC_CBR) cbr_pictures++;
+      run_picture(idr);
+      idr = (pick(0, 24) == 0);
+      if (pick(0, 60) == 0) begin
+        new_config(1'b0);
+        idr = 1'b1;
+      end
+      if (errors > 20) break;
+    end
+    $display("pav_rc_tb: %0d pictures (%0d CBR or VBR, %0d CBR), %0d macroblocks, %0d with filler",
+             PICTURES, rate_pictures, cbr_pictures, checked_mbs, filler_pictures);
+    $display("pav_rc_tb: %0d macroblocks raised, %0d lowered, %0d refresh", raised_mbs,
+             lowered_mbs, forced_intra_mbs);
+    if (errors == 0 && cbr_pictures > 0 && raised_mbs > 0 && lowered_mbs > 0 && filler_pictures > 0 &&
+        forced_intra_mbs > 0) begin
+      $display("PASS pav_rc_tb");
+    end else begin
+      $display("FAIL pav_rc_tb: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,251 @@
+// -----------------------------------------------------------------------------
+// pav_rc_mb.sv
+// Macroblock QP, refresh column and forced modes
+// -----------------------------------------------------------------------------
+
+module pav_rc_mb
+  import pav_pkg::*;
+  import pav_rc_pkg::*;
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 frame_start,
+    input  logic                 abort_frame,
+    // verilator lint_off UNUSEDSIGNAL
+    input  frame_cfg_t           cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    // Picture values of the frame model
+    input  logic                 rate_on,
+    input  logic [ TARGET_W-1:0] mb_target,
+    input  logic [PRODUCT_W-1:0] target_total,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [PRODUCT_W-1:0] rate_total,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                 prepared,
+    // Bits after each macroblock
+    input  logic                 bits_valid,
+    input  logic [   BITS_W-1:0] bits,
+    // Request of S1
+    input  logic                 qp_req,
+    input  mb_pos_t              qp_pos,
+    output logic                 qp_valid,
+    output logic [     QP_W-1:0] qp,
+    output logic                 force_intra,
+    output logic                 forced,
+    output logic                 busy
+);
+
+  typedef enum logic [2:0] {
+    M_IDLE     = 3'd0,
+    M_WAIT     = 3'd1,
+    M_PRODUCT  = 3'd2,
+    M_SUM      = 3'd3,
+    M_DEVIATE  = 3'd4,
+    M_CLIP     = 3'd5
+  } mb_state_e;
+
+  localparam int HALF_W = 12;
+  localparam int PARTIAL_W = BITS_W + HALF_W;
+  localparam int DEV_W = PRODUCT_W + 11;
+  localparam int BITS_DEPTH = MB_DELAY;
+
+  mb_state_e state;
+
+  // ---------------------------------------------------------------------------
+  // Bits of the macroblocks D ahead
+  // ---------------------------------------------------------------------------
+
+  logic              bits_pop;
+  logic [BITS_W-1:0] bits_head;
+  logic              bits_empty;
+  // verilator lint_off UNUSEDSIGNAL
+  logic              bits_full;
+  logic [       3:0] bits_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  pav_fifo #(
+      .WIDTH(BITS_W),
+      .DEPTH(BITS_DEPTH)
+  ) u_bits (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (frame_start || abort_frame),
+      .push     (bits_valid && rate_on),
+      .push_data(bits),
+      .pop      (bits_pop),
+      .pop_data (bits_head),
+      .empty    (bits_empty),
+      .full     (bits_full),
+      .count    (bits_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Refresh column
+  // ---------------------------------------------------------------------------
+
+  logic [MB_X_W-1:0] column;
+  logic [MB_X_W-1:0] column_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      column      <= '0;
+      column_next <= '0;
+    end else if (frame_start) begin
+      if (cfg.frame_type != FRAME_P) begin
+        column_next <= '0;
+      end else begin
+        column      <= column_next;
+        column_next <= ((MB_X_W + 1)'(column_next) + 1'b1 == cfg.width_mbs) ? '0 :
+            column_next + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Request
+  // ---------------------------------------------------------------------------
+
+  // verilator lint_off UNUSEDSIGNAL
+  mb_pos_t pos;
+  // verilator lint_on UNUSEDSIGNAL
+  logic    delayed;
+
+  assign delayed = (pos.index >= MB_INDEX_W'(MB_DELAY));
+
+  always_ff @(posedge clk) begin
+    if (state == M_IDLE && qp_req) begin
+      pos <= qp_pos;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort_frame) begin
+      state <= M_IDLE;
+    end else begin
+      case (state)
+        M_IDLE: begin
+          if (qp_req) begin
+            state <= M_WAIT;
+          end
+        end
+        M_WAIT: begin
+          if (!rate_on || !delayed) begin
+            state <= M_CLIP;
+          end else if (prepared && !bits_empty) begin
+            state <= M_PRODUCT;
+          end
+        end
+        M_PRODUCT: state <= M_SUM;
+        M_SUM:     state <= M_DEVIATE;
+        M_DEVIATE: state <= M_CLIP;
+        M_CLIP:    state <= M_IDLE;
+        default:   state <= M_IDLE;
+      endcase
+    end
+  end
+
+  assign bits_pop = (state == M_WAIT) && rate_on && delayed && prepared && !bits_empty;
+
+  // ---------------------------------------------------------------------------
+  // Deviation from the picture target
+  // ---------------------------------------------------------------------------
+
+  logic        [ PARTIAL_W-1:0] partial_low;
+  logic        [ PARTIAL_W-1:0] partial_high;
+  logic        [ PRODUCT_W-1:0] spent_total;
+  logic        [ PRODUCT_W-1:0] target_spent;
+  logic signed [     DEV_W-1:0] deviation;
+  logic signed [     DEV_W-1:0] scale;
+  logic signed [           2:0] delta;
+
+  // F times N is below 2^23, two halves of twelve bits
+  always_ff @(posedge clk) begin
+    if (bits_pop) begin
+      partial_low  <= PARTIAL_W'(bits_head) * PARTIAL_W'(rate_total[HALF_W-1:0]);
+      partial_high <= PARTIAL_W'(bits_head) * PARTIAL_W'(rate_total[2*HALF_W-1:HALF_W]);
+    end
+    if (state == M_PRODUCT) begin
+      spent_total <= PRODUCT_W'(partial_low) + (PRODUCT_W'(partial_high) << HALF_W);
+    end
+    if (state == M_SUM) begin
+      deviation <= $signed(DEV_W'(spent_total)) - $signed(DEV_W'(target_spent));
+      scale     <= $signed(DEV_W'(target_total));
+    end
+  end
+
+  // Target of the macroblocks counted so far, Tf (n - D + 1)
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_start) begin
+      target_spent <= '0;
+    end else if (bits_pop) begin
+      target_spent <= target_spent + PRODUCT_W'(mb_target);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == M_WAIT) begin
+      delta <= '0;
+    end else if (state == M_DEVIATE) begin
+      if ((deviation <<< 2) >= scale) begin
+        delta <= 3'sd2;
+      end else if ((deviation <<< 3) >= scale) begin
+        delta <= 3'sd1;
+      end else if ((deviation <<< 2) <= -scale) begin
+        delta <= -3'sd2;
+      end else if ((deviation <<< 3) <= -scale) begin
+        delta <= -3'sd1;
+      end else begin
+        delta <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bound, QP range and the answer
+  // ---------------------------------------------------------------------------
+
+  logic signed [     3:0] bound;
+  logic signed [     3:0] bounded;
+  logic signed [QP_W+1:0] raised;
+
+  assign bound = $signed({1'b0, cfg.coding.mb_qp_bound[2:0]});
+
+  always_comb begin
+    bounded = 4'(delta);
+    if (bounded > bound) begin
+      bounded = bound;
+    end else if (bounded < -bound) begin
+      bounded = -bound;
+    end
+  end
+
+  assign raised = $signed({2'b00, cfg.frame_qp}) + (QP_W + 2)'(bounded);
+
+  always_ff @(posedge clk) begin
+    if (state == M_CLIP) begin
+      if (!rate_on) begin
+        qp <= cfg.frame_qp;
+      end else if (raised < $signed({2'b00, cfg.coding.qp_min})) begin
+        qp <= cfg.coding.qp_min;
+      end else if (raised > $signed({2'b00, cfg.coding.qp_max})) begin
+        qp <= cfg.coding.qp_max;
+      end else begin
+        qp <= QP_W'(raised);
+      end
+      force_intra <= (cfg.frame_type == FRAME_P) && cfg.coding.refresh_enable &&
+          (pos.x == column);
+      forced <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort_frame) begin
+      qp_valid <= 1'b0;
+    end else begin
+      qp_valid <= (state == M_CLIP);
+    end
+  end
+
+  assign busy = (state != M_IDLE) || qp_valid;
+
+endmodule

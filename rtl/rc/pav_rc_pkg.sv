@@ -1,0 +1,41 @@
+// -----------------------------------------------------------------------------
+// pav_rc_pkg.sv
+// Rate control widths and constants
+// -----------------------------------------------------------------------------
+
+package pav_rc_pkg;
+
+  /* verilator lint_off UNUSEDPARAM */
+
+  // Bit rate, CPB size and frame rate fields
+  localparam int RATE_W = 32;
+  localparam int FPS_W = 8;
+
+  // Buffer level and targets, all in bits times the frame rate
+  localparam int BUFFER_W = 52;
+  localparam int TARGET_W = 36;
+  localparam int COUNT_MB_W = 15;
+  localparam int PRODUCT_W = TARGET_W + COUNT_MB_W;
+
+  // One-second history of picture sizes
+  localparam int HISTORY_DEPTH = 256;
+  localparam int HISTORY_ADDR_W = 8;
+  localparam int HISTORY_SUM_W = 40;
+
+  // Macroblock QP delay
+  localparam int MB_DELAY = 8;
+
+  // Frame QP steps, X = 64 F b against multiples of the target
+  localparam int STEP_UP3 = 102;
+  localparam int STEP_UP2 = 81;
+  localparam int STEP_UP1 = 72;
+  localparam int STEP_DOWN3 = 40;
+  localparam int STEP_DOWN2 = 51;
+  localparam int STEP_DOWN1 = 57;
+
+  // Smallest filler, one byte of payload in a filler data NAL unit
+  localparam int FILLER_MIN_BITS = 56;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage
