@@ -7,3 +7,4 @@ rtl/ec/pav_ec_chk.sv
 rtl/ec/pav_ec_cabac_chk.sv
 rtl/ec/pav_ec_cabac_bin_chk.sv
 rtl/wcache/pav_wcache_chk.sv
+rtl/rc/pav_rc_chk.sv

@@ -36,6 +36,8 @@ struct RateState {
 };
 
 RateState state;
+int       capped_count = 0;
+int       full_count   = 0;
 
 int64_t ceil_div(int64_t numerator, int64_t denominator) {
   int64_t quotient = numerator / denominator;
@@ -75,10 +77,28 @@ extern "C" int pav_rc_ref_request(int idr, int mode, int frame_rate, int bound, 
   s.qp_max    = qp_max;
   s.pic_bound = bound;
   if (rate_enabled()) {
-    const int64_t f = frame_rate;
-    int64_t       t = bitrate - ((s.level - ((f * cpb_size) >> 1)) >> 3);
-    s.target        = std::max(bitrate >> 2, std::min(2 * bitrate, t));
-    s.frame_qp      = s.idr ? std::max(qp_min, std::min(qp_max, s.qp_p - 2)) : s.qp_p;
+    const int64_t f            = frame_rate;
+    const bool    cbr          = mode == 1;
+    const bool    history_full = cbr && int64_t(s.history.size()) == f - 1;
+    int64_t       window       = 0;
+    if (history_full)
+      for (int64_t entry : s.history) window += entry;
+    const int64_t error     = (s.level - ((f * cpb_size) >> 1)) >> 3;
+    int64_t       target    = 0;
+    int           idr_raise = 0;
+    if (cbr) {
+      target = bitrate - std::max(-(bitrate >> 6), std::min(bitrate >> 6, error));
+      if (s.idr) target *= 4;
+      const int64_t natural = target;
+      if (history_full) target = std::min(target, f * (bitrate + (bitrate >> 5) - window));
+      target = std::max(bitrate >> 2, target);
+      for (int64_t room = target; s.idr && room < natural && idr_raise < 54; room *= 2) idr_raise += 6;
+    } else {
+      target = std::max(bitrate >> 2, std::min(2 * bitrate, bitrate - error));
+      if (s.idr) target *= 4;
+    }
+    s.target   = target;
+    s.frame_qp = s.idr ? std::max(qp_min, std::min(qp_max, s.qp_p - 2 + idr_raise)) : s.qp_p;
   } else {
     s.frame_qp = s.idr ? qp_i : qp_p;
   }
@@ -105,7 +125,7 @@ extern "C" int pav_rc_ref_mb(int index, long long spent_bits) {
   const int  delay = 8;
   int        qp    = s.frame_qp;
   if (rate_enabled()) {
-    const int64_t tf    = s.idr ? 4 * s.target : s.target;
+    const int64_t tf    = s.target;
     int           delta = 0;
     if (index >= delay) {
       const int64_t deviation = int64_t(s.frame_rate) * spent * s.count - tf * (index - delay + 1);
@@ -128,7 +148,7 @@ extern "C" int pav_rc_ref_mb(int index, long long spent_bits) {
 }
 
 // Picture end with its size in bits; returns the filler in bytes
-extern "C" long long pav_rc_ref_end(long long size_bits) {
+extern "C" long long pav_rc_ref_end(long long size_bits, int skipped) {
   const int64_t size = size_bits;
   RateState &s = state;
   if (!rate_enabled()) return 0;
@@ -139,11 +159,16 @@ extern "C" long long pav_rc_ref_end(long long size_bits) {
   if (history_full)
     for (int64_t entry : s.history) window += entry;
   int64_t filler = 0;
+  if (history_full) full_count++;
   if (cbr) {
     int64_t shortfall = std::max<int64_t>(0, ceil_div(s.bitrate - s.level, f) - size);
     if (history_full) shortfall = std::max(shortfall, s.bitrate - (s.bitrate >> 5) - window - size);
     filler = 8 * ceil_div(shortfall, 8);
     if (filler != 0) filler = std::max<int64_t>(filler, 56);
+    const int64_t room = std::max<int64_t>(0, f * s.cpb_size - s.level + s.bitrate - f * size);
+    if (filler > 8 * (room / (8 * f))) capped_count++;
+    filler             = std::min(filler, 8 * (room / (8 * f)));
+    if (filler < 56) filler = 0;
     s.level += f * (size + filler) - s.bitrate;
   } else {
     s.level = std::max<int64_t>(0, s.level + f * size - s.bitrate);
@@ -164,6 +189,7 @@ extern "C" long long pav_rc_ref_end(long long size_bits) {
     } else if (scaled <= 57 * s.target) {
       step = -1;
     }
+    if (step < 0 && 2 * skipped > s.count) step = 0;
     s.qp_p = std::max(s.qp_min, std::min(s.qp_max, s.qp_p + step));
   }
   if (cbr) {
@@ -172,3 +198,6 @@ extern "C" long long pav_rc_ref_end(long long size_bits) {
   }
   return filler / 8;
 }
+
+extern "C" int pav_rc_ref_capped() { return capped_count; }
+extern "C" int pav_rc_ref_full() { return full_count; }

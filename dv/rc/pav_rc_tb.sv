@@ -19,6 +19,8 @@ module pav_rc_tb
   // ---------------------------------------------------------------------------
 
   import "DPI-C" function void pav_rc_ref_reset();
+  import "DPI-C" function int pav_rc_ref_capped();
+  import "DPI-C" function int pav_rc_ref_full();
   import "DPI-C" function int pav_rc_ref_request(
     input int      idr,
     input int      mode,
@@ -40,7 +42,10 @@ module pav_rc_tb
     input int     index,
     input longint spent
   );
-  import "DPI-C" function longint pav_rc_ref_end(input longint size);
+  import "DPI-C" function longint pav_rc_ref_end(
+    input longint size,
+    input int     skipped
+  );
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
@@ -123,12 +128,17 @@ module pav_rc_tb
 
   task automatic new_config(input bit first);
     int rate_kind;
-    coding.rc_mode = rc_mode_e'(pick(0, 9) < 2 ? 0 : pick(1, 2));
-    rate_kind = pick(0, 3);
-    coding.rc_frame_rate = 8'(rate_kind == 0 ? pick(1, 4) : rate_kind == 1 ? 255 : pick(5, 60));
+    rate_kind = pick(0, 9);
+    coding.rc_mode = rc_mode_e'(rate_kind < 2 ? 0 : rate_kind < 7 ? 1 : 2);
+    rate_kind = pick(0, 5);
+    coding.rc_frame_rate = 8'(rate_kind < 3 ? pick(1, 8) : rate_kind == 3 ? 255 : pick(9, 40));
     coding.rc_bitrate    = 32'(pick(20_000, 4_000_000));
     if (pick(0, 9) == 0) coding.rc_bitrate = 32'hffff_0000 + 32'(pick(0, 65535));
     coding.rc_cpb_size   = 32'(longint'(coding.rc_bitrate) * pick(1, 40) / 8);
+    if (pick(0, 2) == 0) begin
+      coding.rc_cpb_size = 32'(longint'(coding.rc_bitrate) * pick(2, 6) /
+                               (2 * longint'(coding.rc_frame_rate)));
+    end
     if (coding.rc_cpb_size == 0) coding.rc_cpb_size = 1;
     coding.mb_qp_bound = 4'(pick(0, 6));
     coding.qp_min      = 6'(pick(0, 30));
@@ -150,6 +160,7 @@ module pav_rc_tb
     longint size;
     int     per_mb;
     int     count;
+    int     skipped;
 
     // Frame QP
     coding.refresh_enable = 1'(pick(0, 2) != 0);
@@ -200,6 +211,8 @@ module pav_rc_tb
     if (frame_qp < 24) per_mb = per_mb * 2;
     if (frame_qp > 36) per_mb = per_mb / 2;
     if (idr) per_mb = per_mb * 3;
+    // Scenes of large and small pictures drive the buffer to both ends
+    per_mb = per_mb * scene / 4;
     if (per_mb > 4000) per_mb = 4000;
     spent  = 0;
     pushed = 0;
@@ -246,9 +259,11 @@ module pav_rc_tb
     // Access unit size, then filler in CBR
     size = 8 * ((spent + pick(0, 7)) / 8 + pick(8, 60));
     if (pick(0, 30) == 0) size = 8 * pick(1, 20);
-    expected_filler = pav_rc_ref_end(size);
+    skipped = pick(0, 3) == 0 ? pick(count / 2, count) : pick(0, count / 2);
+    expected_filler = pav_rc_ref_end(size, skipped);
     rc.frame_bits_valid = 1'b1;
     rc.frame_bits       = BITS_W'(size);
+    rc.frame_skipped    = (MB_INDEX_W + 1)'(skipped);
     @(negedge clk);
     rc.frame_bits_valid = 1'b0;
     if (coding.rc_mode == RC_CBR) begin
@@ -264,10 +279,36 @@ module pav_rc_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Corners reached
+  // ---------------------------------------------------------------------------
+
+  int idr_raised;
+  int filler_capped;
+  int window_capped;
+  int skip_held;
+
+  initial begin
+    idr_raised    = 0;
+    filler_capped = 0;
+    window_capped = 0;
+    skip_held     = 0;
+  end
+
+  always @(posedge dut.clk_unit) begin
+    if (rst_n) begin
+      if (dut.u_pav_rc_chk.raise_answer && dut.u_frame.raise != '0) idr_raised++;
+      if (dut.u_pav_rc_chk.filler_capped) filler_capped++;
+      if (dut.u_pav_rc_chk.window_capped) window_capped++;
+      if (dut.u_pav_rc_chk.skip_held) skip_held++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
   int rate_pictures;
+  int scene;
   int cbr_pictures;
 
   initial begin
@@ -280,11 +321,13 @@ module pav_rc_tb
     lowered_mbs      = 0;
     forced_intra_mbs = 0;
     rate_pictures    = 0;
+    scene            = 4;
     cbr_pictures     = 0;
     coding           = '0;
     rc.coding        = '0;
     rc.frame_type    = FRAME_IDR;
     rc.frame_bits    = '0;
+    rc.frame_skipped = '0;
     rc.mb_bits       = '0;
     rc.mb_qp_pos     = '0;
     frame.cfg        = '0;
@@ -300,18 +343,41 @@ module pav_rc_tb
       if (coding.rc_mode == RC_CBR) cbr_pictures++;
       run_picture(idr);
       idr = (pick(0, 24) == 0);
+      if (pick(0, 9) == 0) scene = pick(0, 3) == 0 ? 16 : pick(0, 1) == 0 ? 1 : 4;
       if (pick(0, 60) == 0) begin
         new_config(1'b0);
         idr = 1'b1;
       end
       if (errors > 20) break;
     end
+    // A CPB driven past its size, then a quiet scene whose window filler
+    // meets the room left in the buffer
+    new_config(1'b1);
+    coding.rc_mode       = RC_CBR;
+    coding.rc_frame_rate = 8'd4;
+    coding.rc_bitrate    = 32'd200_000;
+    coding.rc_cpb_size   = 32'd60_000;
+    coding.qp_min        = 6'd10;
+    coding.qp_max        = 6'd40;
+    width_mbs            = 6;
+    height_mbs           = 4;
+    idr                  = 1'b1;
+    for (int picture = 0; picture < 24; picture++) begin
+      scene = (picture < 8) ? 16 : 0;
+      run_picture(idr);
+      idr = 1'b0;
+    end
+    $display("pav_rc_tb: reference capped the filler in %0d pictures, %0d with a full history",
+             pav_rc_ref_capped(), pav_rc_ref_full());
     $display("pav_rc_tb: %0d pictures (%0d CBR or VBR, %0d CBR), %0d macroblocks, %0d with filler",
              PICTURES, rate_pictures, cbr_pictures, checked_mbs, filler_pictures);
     $display("pav_rc_tb: %0d macroblocks raised, %0d lowered, %0d refresh", raised_mbs,
              lowered_mbs, forced_intra_mbs);
+    $display("pav_rc_tb: %0d IDR raised, %0d filler capped, %0d window capped, %0d skip held",
+             idr_raised, filler_capped, window_capped, skip_held);
     if (errors == 0 && cbr_pictures > 0 && raised_mbs > 0 && lowered_mbs > 0 && filler_pictures > 0 &&
-        forced_intra_mbs > 0) begin
+        forced_intra_mbs > 0 && idr_raised > 0 && filler_capped > 0 && window_capped > 0 &&
+        skip_held > 0) begin
       $display("PASS pav_rc_tb");
     end else begin
       $display("FAIL pav_rc_tb: %0d errors", errors);

@@ -139,6 +139,15 @@ module pav_ec
     end
   end
 
+  // P_Skip macroblocks of the frame, for the QP step of rate control
+  always_ff @(posedge clk_gated) begin
+    if (!rst_n || frame.frame_start) begin
+      rc.frame_skipped <= '0;
+    end else if (syntax.hdr_valid && syntax.hdr.mb_type == MB_P_SKIP) begin
+      rc.frame_skipped <= rc.frame_skipped + 1'b1;
+    end
+  end
+
   // The access unit size can arrive before the slice end is seen
   always_ff @(posedge clk_gated) begin
     if (!rst_n || frame.frame_start || frame.abort) begin

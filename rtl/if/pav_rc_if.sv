@@ -13,6 +13,7 @@ interface pav_rc_if;
   logic        [        QP_W-1:0] frame_qp;
   logic                           frame_bits_valid;  // entropy coder, at frame end
   logic        [      BITS_W-1:0] frame_bits;
+  logic        [    MB_INDEX_W:0] frame_skipped;  // P_Skip macroblocks of the frame
   logic                           mb_bits_valid;  // entropy coder, per macroblock
   logic        [      BITS_W-1:0] mb_bits;
   logic                           mb_qp_req;  // S1, at macroblock start
@@ -32,6 +33,7 @@ interface pav_rc_if;
       output frame_qp,
       input frame_bits_valid,
       input frame_bits,
+      input frame_skipped,
       input mb_bits_valid,
       input mb_bits,
       input mb_qp_req,
@@ -53,6 +55,7 @@ interface pav_rc_if;
   modport ec(
       output frame_bits_valid,
       output frame_bits,
+      output frame_skipped,
       output mb_bits_valid,
       output mb_bits,
       input filler_valid,

@@ -58,6 +58,7 @@ module pav_rc
       .mb_count    (mb_count),
       .bits_valid  (rc.frame_bits_valid),
       .bits        (rc.frame_bits),
+      .skipped     (COUNT_MB_W'(rc.frame_skipped)),
       .filler_valid(rc.filler_valid),
       .filler_bytes(rc.filler_bytes),
       .rate_on     (rate_on),

@@ -1,57 +1,68 @@
 // -----------------------------------------------------------------------------
 // pav_rc_frame.sv
-// CPB model, frame QP, filler and size history
+// CPB model, picture target, frame QP and filler
 // -----------------------------------------------------------------------------
 
 module pav_rc_frame
   import pav_pkg::*;
   import pav_rc_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // Frame QP request of job control
-    input  logic                         qp_req,
-    input  frame_type_e                  req_type,
+    input  logic                           qp_req,
+    input  frame_type_e                    req_type,
     // verilator lint_off UNUSEDSIGNAL
-    input  coding_cfg_t                  req_coding,
+    input  coding_cfg_t                    req_coding,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                         qp_valid,
-    output logic        [      QP_W-1:0] qp,
+    output logic                           qp_valid,
+    output logic        [        QP_W-1:0] qp,
     // Frame start and the picture's macroblock count
-    input  logic                         frame_start,
-    input  logic        [COUNT_MB_W-1:0] mb_count,
-    // Access unit size and filler
-    input  logic                         bits_valid,
-    input  logic        [    BITS_W-1:0] bits,
-    output logic                         filler_valid,
+    input  logic                           frame_start,
+    input  logic        [  COUNT_MB_W-1:0] mb_count,
+    // Access unit size, skipped macroblocks and filler
+    input  logic                           bits_valid,
+    input  logic        [      BITS_W-1:0] bits,
+    input  logic        [  COUNT_MB_W-1:0] skipped,
+    output logic                           filler_valid,
     output logic        [BYTE_COUNT_W-1:0] filler_bytes,
     // Picture values of the macroblock rules
-    output logic                         rate_on,
-    output logic        [  TARGET_W-1:0] mb_target,
-    output logic        [ PRODUCT_W-1:0] target_total,
-    output logic        [ PRODUCT_W-1:0] rate_total,
-    output logic                         prepared,
-    output logic                         busy
+    output logic                           rate_on,
+    output logic        [    TARGET_W-1:0] mb_target,
+    output logic        [   PRODUCT_W-1:0] target_total,
+    output logic        [   PRODUCT_W-1:0] rate_total,
+    output logic                           prepared,
+    output logic                           busy
 );
 
-  typedef enum logic [3:0] {
-    F_IDLE       = 4'd0,
-    F_CHECK      = 4'd1,
-    F_CPB        = 4'd2,
-    F_TARGET     = 4'd3,
-    F_ANSWER     = 4'd4,
-    F_PREP_TOTAL = 4'd5,
-    F_PREP_RATE  = 4'd6,
-    F_BITS       = 4'd7,
-    F_DIVIDE     = 4'd8,
-    F_FILLER     = 4'd9,
-    F_FILL_BITS  = 4'd10,
-    F_LEVEL      = 4'd11,
-    F_SCALE      = 4'd12,
-    F_STEP       = 4'd13,
-    F_HIST_READ  = 4'd14,
-    F_HIST_WRITE = 4'd15
+  typedef enum logic [4:0] {
+    F_IDLE       = 5'd0,
+    F_CHECK      = 5'd1,
+    F_CPB        = 5'd2,
+    F_ERROR      = 5'd3,
+    F_BASE       = 5'd4,
+    F_CAP        = 5'd5,
+    F_TARGET     = 5'd6,
+    F_RAISE      = 5'd7,
+    F_ANSWER     = 5'd8,
+    F_PREP_TOTAL = 5'd9,
+    F_PREP_RATE  = 5'd10,
+    F_BITS       = 5'd11,
+    F_CREDIT     = 5'd12,
+    F_SHORT      = 5'd13,
+    F_ROOM       = 5'd14,
+    F_FILLER     = 5'd15,
+    F_FILL_BITS  = 5'd16,
+    F_LEVEL      = 5'd17,
+    F_SCALE      = 5'd18,
+    F_STEP       = 5'd19,
+    F_HISTORY    = 5'd20
   } frame_state_e;
+
+  localparam int WIDE_W = BUFFER_W + 2;
+  localparam int DIV_N_W = BUFFER_W - 10;
+  localparam int RAISE_MAX = 9;
+  localparam int ROOM_W = TARGET_W + 4 + 1;
 
   frame_state_e state;
 
@@ -83,8 +94,7 @@ module pav_rc_frame
   logic                     request_held;
 
   assign config_changed = !last_valid || (pic_mode != last_mode) || (pic_fps != last_fps) ||
-      (pic_bound != last_bound) || (pic_bitrate != last_bitrate) ||
-      (pic_cpb != last_cpb);
+      (pic_bound != last_bound) || (pic_bitrate != last_bitrate) || (pic_cpb != last_cpb);
   assign pic_idr = (pic_type != FRAME_P);
   assign pic_cbr = (pic_mode == RC_CBR);
 
@@ -103,16 +113,16 @@ module pav_rc_frame
 
   always_ff @(posedge clk) begin
     if (state == F_IDLE && request) begin
-      pic_type         <= req_type;
-      pic_mode         <= req_coding.rc_mode;
-      pic_fps          <= req_coding.rc_frame_rate;
-      pic_bitrate      <= req_coding.rc_bitrate;
-      pic_cpb          <= req_coding.rc_cpb_size;
-      pic_qp_i         <= req_coding.qp_i;
-      pic_qp_p         <= req_coding.qp_p;
-      pic_qp_min       <= req_coding.qp_min;
-      pic_qp_max       <= req_coding.qp_max;
-      pic_bound        <= req_coding.mb_qp_bound;
+      pic_type    <= req_type;
+      pic_mode    <= req_coding.rc_mode;
+      pic_fps     <= req_coding.rc_frame_rate;
+      pic_bitrate <= req_coding.rc_bitrate;
+      pic_cpb     <= req_coding.rc_cpb_size;
+      pic_qp_i    <= req_coding.qp_i;
+      pic_qp_p    <= req_coding.qp_p;
+      pic_qp_min  <= req_coding.qp_min;
+      pic_qp_max  <= req_coding.qp_max;
+      pic_bound   <= req_coding.mb_qp_bound;
     end
   end
 
@@ -135,7 +145,7 @@ module pav_rc_frame
   end
 
   // ---------------------------------------------------------------------------
-  // Shared multiplier and the filler divider
+  // Shared multiplier and divider
   // ---------------------------------------------------------------------------
 
   logic                  mul_start;
@@ -158,8 +168,6 @@ module pav_rc_frame
       .done        (mul_done),
       .product     (mul_product)
   );
-
-  localparam int DIV_N_W = RATE_W + 1;
 
   logic               div_start;
   logic [DIV_N_W-1:0] div_numerator;
@@ -185,60 +193,113 @@ module pav_rc_frame
   // Rate state
   // ---------------------------------------------------------------------------
 
-  logic signed [      BUFFER_W-1:0] level;
+  logic signed [     BUFFER_W-1:0] level;
   logic        [         QP_W-1:0] qp_state;
-  logic        [ HISTORY_ADDR_W:0] history_count;
-  logic        [HISTORY_ADDR_W-1:0] history_write;
-  logic        [ HISTORY_SUM_W-1:0] history_sum;
   logic        [     TARGET_W-1:0] target;
+  logic        [    PRODUCT_W-1:0] cpb_scaled;
+  logic                            history_clear;
+  logic                            history_push;
   logic                            history_full;
+  logic                            history_busy;
+  logic        [HISTORY_SUM_W-1:0] history_sum;
+  logic        [       BITS_W-1:0] size;
+  logic        [       BITS_W-1:0] filler;
+  logic                            window_on;
 
-  assign history_full = pic_cbr && (history_count == (HISTORY_ADDR_W + 1)'(pic_fps) - 1'b1);
+  pav_rc_history u_history (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(history_clear),
+      .limit(pic_fps - 1'b1),
+      .push (history_push),
+      .entry(size + filler),
+      .full (history_full),
+      .sum  (history_sum),
+      .busy (history_busy)
+  );
+
+  assign history_clear = (state == F_CHECK) && config_changed;
+  assign history_push  = (state == F_HISTORY) && pic_cbr;
+  assign window_on     = pic_cbr && history_full;
 
   // ---------------------------------------------------------------------------
-  // Target and frame QP
+  // Target
   // ---------------------------------------------------------------------------
-
-  localparam int WIDE_W = BUFFER_W + 2;
 
   logic signed [WIDE_W-1:0] bitrate_wide;
-  logic signed [WIDE_W-1:0] half_cpb;
-  logic signed [WIDE_W-1:0] excess;
-  logic signed [WIDE_W-1:0] target_raw;
-  logic signed [WIDE_W-1:0] target_low;
-  logic signed [WIDE_W-1:0] target_high;
+  logic signed [WIDE_W-1:0] error_next;
+  logic signed [WIDE_W-1:0] error;
+  logic signed [WIDE_W-1:0] error_limit;
+  logic signed [WIDE_W-1:0] error_held;
+  logic signed [WIDE_W-1:0] vbr_target;
+  logic signed [WIDE_W-1:0] vbr_low;
+  logic signed [WIDE_W-1:0] vbr_high;
+  logic signed [WIDE_W-1:0] window_room;
+  logic        [TARGET_W-1:0] natural;
+  logic        [TARGET_W-1:0] floor_target;
   logic        [TARGET_W-1:0] target_next;
-  logic signed [  QP_W+1:0] idr_qp;
-  logic        [    QP_W-1:0] answer_qp;
+  logic        [TARGET_W-1:0] base;
+  logic        [TARGET_W-1:0] capped;
 
   // The product is F B in this state
   assign bitrate_wide = $signed(WIDE_W'(pic_bitrate));
-  assign half_cpb     = $signed(WIDE_W'(mul_product >> 1));
-  assign excess       = $signed(WIDE_W'(level)) - half_cpb;
-  assign target_raw   = bitrate_wide - (excess >>> 3);
-  assign target_low   = $signed(WIDE_W'(pic_bitrate >> 2));
-  assign target_high  = $signed(WIDE_W'({pic_bitrate, 1'b0}));
+  assign error_next   = ($signed(WIDE_W'(level)) - $signed(WIDE_W'(mul_product >> 1))) >>> 3;
+  assign error_limit  = $signed(WIDE_W'(pic_bitrate >> 6));
+  assign floor_target = TARGET_W'(pic_bitrate >> 2);
+  assign vbr_low      = $signed(WIDE_W'(pic_bitrate >> 2));
+  assign vbr_high     = $signed(WIDE_W'({pic_bitrate, 1'b0}));
+  assign window_room  = bitrate_wide + $signed(WIDE_W'(pic_bitrate >> 5)) -
+      $signed(WIDE_W'(history_sum));
 
   always_comb begin
-    if (target_raw < target_low) begin
-      target_next = TARGET_W'(target_low);
-    end else if (target_raw > target_high) begin
-      target_next = TARGET_W'(target_high);
+    if (error > error_limit) begin
+      error_held = error_limit;
+    end else if (error < -error_limit) begin
+      error_held = -error_limit;
     end else begin
-      target_next = TARGET_W'(target_raw);
+      error_held = error;
+    end
+    vbr_target = bitrate_wide - error;
+    if (vbr_target < vbr_low) begin
+      vbr_target = vbr_low;
+    end else if (vbr_target > vbr_high) begin
+      vbr_target = vbr_high;
     end
   end
 
-  assign idr_qp = $signed({2'b00, qp_state}) - 2;
+  // CBR target: the natural value, capped by the window, never below R / 4
+  always_comb begin
+    target_next = natural;
+    if (window_on && capped < target_next) begin
+      target_next = capped;
+    end
+    if (target_next < floor_target) begin
+      target_next = floor_target;
+    end
+    if (!pic_cbr) begin
+      target_next = base;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frame QP
+  // ---------------------------------------------------------------------------
+
+  logic        [     ROOM_W-1:0] raise_room;
+  logic        [            3:0] raise;
+  logic signed [         QP_W+2:0] idr_qp;
+  logic        [         QP_W-1:0] answer_qp;
+
+  assign idr_qp = $signed({3'b000, qp_state}) - (QP_W + 3)'(2) + (QP_W + 3)'(6 * raise);
 
   always_comb begin
     if (pic_mode == RC_FIXED_QP) begin
       answer_qp = pic_idr ? pic_qp_i : pic_qp_p;
     end else if (!pic_idr) begin
       answer_qp = qp_state;
-    end else if (idr_qp < $signed({2'b00, pic_qp_min})) begin
+    end else if (idr_qp < $signed({3'b000, pic_qp_min})) begin
       answer_qp = pic_qp_min;
-    end else if (idr_qp > $signed({2'b00, pic_qp_max})) begin
+    end else if (idr_qp > $signed({3'b000, pic_qp_max})) begin
       answer_qp = pic_qp_max;
     end else begin
       answer_qp = QP_W'(idr_qp);
@@ -251,20 +312,34 @@ module pav_rc_frame
 
   localparam int SHORT_W = HISTORY_SUM_W + 2;
 
-  logic        [    BITS_W-1:0] size;
-  logic        [    BITS_W-1:0] filler;
-  logic signed [BUFFER_W+1:0] credit;
-  logic signed [   SHORT_W-1:0] level_short;
-  logic signed [   SHORT_W-1:0] window_short;
-  logic signed [   SHORT_W-1:0] shortfall;
-  logic        [   SHORT_W-1:0] rounded;
-  logic        [    BITS_W-1:0] filler_next;
+  logic signed [  WIDE_W-1:0] credit;
+  logic signed [  WIDE_W-1:0] room;
+  logic signed [ SHORT_W-1:0] level_short;
+  logic signed [ SHORT_W-1:0] window_short;
+  logic signed [ SHORT_W-1:0] shortfall;
+  logic        [ SHORT_W-1:0] rounded;
+  logic        [  BITS_W-1:0] filler_raw;
+  logic        [  BITS_W-1:0] filler_wanted;
+  logic        [ DIV_N_W-1:0] filler_cap;
+  logic        [  BITS_W-1:0] filler_next;
+  logic                       credit_divided;
+  logic                       room_divided;
+  logic        [PRODUCT_W-1:0] size_product;
 
-  // Bits still owed to the decoder buffer, positive only when the divider runs
-  assign credit = $signed((BUFFER_W + 2)'(pic_bitrate)) - $signed((BUFFER_W + 2)'(level));
-  assign div_numerator = DIV_N_W'(credit) + DIV_N_W'(pic_fps) - 1'b1;
+  // Bits still owed to the decoder buffer, and the room left in it
+  assign credit = bitrate_wide - $signed(WIDE_W'(level));
+  assign room   = $signed(WIDE_W'(cpb_scaled)) - $signed(WIDE_W'(level)) + bitrate_wide -
+      $signed(WIDE_W'(size_product));
 
-  assign level_short  = (credit > 0) ?
+  always_comb begin
+    if (state == F_ROOM) begin
+      div_numerator = DIV_N_W'(room);
+    end else begin
+      div_numerator = DIV_N_W'(credit) + DIV_N_W'(pic_fps) - 1'b1;
+    end
+  end
+
+  assign level_short  = credit_divided ?
       $signed(SHORT_W'(div_quotient)) - $signed(SHORT_W'(size)) : '0;
   assign window_short = $signed(SHORT_W'(pic_bitrate)) - $signed(SHORT_W'(pic_bitrate >> 5)) -
       $signed(SHORT_W'(history_sum)) - $signed(SHORT_W'(size));
@@ -274,10 +349,23 @@ module pav_rc_frame
     if (history_full && window_short > shortfall) begin
       shortfall = window_short;
     end
-    rounded     = (SHORT_W'(shortfall) + SHORT_W'(7)) & ~SHORT_W'(7);
-    filler_next = BITS_W'(rounded);
+    rounded       = (SHORT_W'(shortfall) + SHORT_W'(7)) & ~SHORT_W'(7);
+    filler_wanted = BITS_W'(rounded);
     if (rounded != '0 && rounded < SHORT_W'(FILLER_MIN_BITS)) begin
-      filler_next = BITS_W'(FILLER_MIN_BITS);
+      filler_wanted = BITS_W'(FILLER_MIN_BITS);
+    end
+  end
+
+  // Filler never empties the decoder buffer
+  assign filler_cap = room_divided ? (div_quotient & ~DIV_N_W'(7)) : '0;
+
+  always_comb begin
+    filler_next = filler_raw;
+    if (DIV_N_W'(filler_next) > filler_cap) begin
+      filler_next = BITS_W'(filler_cap);
+    end
+    if (filler_next < BITS_W'(FILLER_MIN_BITS)) begin
+      filler_next = '0;
     end
   end
 
@@ -287,16 +375,19 @@ module pav_rc_frame
 
   localparam int SCALE_W = PRODUCT_W + 7;
 
-  logic [SCALE_W-1:0] scaled;
-  logic [SCALE_W-1:0] limit_up3;
-  logic [SCALE_W-1:0] limit_up2;
-  logic [SCALE_W-1:0] limit_up1;
-  logic [SCALE_W-1:0] limit_down3;
-  logic [SCALE_W-1:0] limit_down2;
-  logic [SCALE_W-1:0] limit_down1;
-  logic [PRODUCT_W-1:0] size_product;
-  logic signed [QP_W+2:0] stepped;
-  logic signed [2:0] step;
+  logic        [    SCALE_W-1:0] scaled;
+  logic        [    SCALE_W-1:0] limit_up3;
+  logic        [    SCALE_W-1:0] limit_up2;
+  logic        [    SCALE_W-1:0] limit_up1;
+  logic        [    SCALE_W-1:0] limit_down3;
+  logic        [    SCALE_W-1:0] limit_down2;
+  logic        [    SCALE_W-1:0] limit_down1;
+  logic        [ COUNT_MB_W-1:0] skip_count;
+  logic                          mostly_skipped;
+  logic signed [         QP_W+2:0] stepped;
+  logic signed [            2:0] step;
+
+  assign mostly_skipped = ({skip_count, 1'b0} > {1'b0, mb_count});
 
   always_comb begin
     step = '0;
@@ -306,6 +397,8 @@ module pav_rc_frame
       step = 3'sd2;
     end else if (scaled >= limit_up1) begin
       step = 3'sd1;
+    end else if (mostly_skipped) begin
+      step = '0;
     end else if (scaled <= limit_down3) begin
       step = -3'sd3;
     end else if (scaled <= limit_down2) begin
@@ -318,55 +411,19 @@ module pav_rc_frame
   assign stepped = $signed({3'b000, qp_state}) + (QP_W + 3)'(step);
 
   // ---------------------------------------------------------------------------
-  // Size history
-  // ---------------------------------------------------------------------------
-
-  logic                      history_sel;
-  logic                      history_we;
-  logic [HISTORY_ADDR_W-1:0] history_addr;
-  logic [        BITS_W-1:0] history_rdata;
-  logic [        BITS_W-1:0] history_entry;
-
-  assign history_entry = size + filler;
-  assign history_sel   = (state == F_HIST_READ) || (state == F_HIST_WRITE);
-  assign history_we    = (state == F_HIST_WRITE);
-  assign history_addr  = (state == F_HIST_READ) ?
-      history_write - HISTORY_ADDR_W'(history_count) : history_write;
-
-  pav_ram_sp #(
-      .WIDTH(BITS_W),
-      .DEPTH(HISTORY_DEPTH)
-  ) u_history (
-      .clk  (clk),
-      .sel  (history_sel),
-      .write(history_we),
-      .addr (history_addr),
-      .wdata(history_entry),
-      .wmask('1),
-      .rdata(history_rdata)
-  );
-
-  // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
 
-  logic evict;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state         <= F_IDLE;
-      level         <= '0;
-      qp_state      <= '0;
-      history_count <= '0;
-      history_write <= '0;
-      history_sum   <= '0;
-      target        <= '0;
-      mul_start     <= 1'b0;
-      div_start     <= 1'b0;
-      qp_valid      <= 1'b0;
-      filler_valid  <= 1'b0;
-      prepared      <= 1'b0;
-      evict         <= 1'b0;
+      state        <= F_IDLE;
+      level        <= '0;
+      qp_state     <= '0;
+      mul_start    <= 1'b0;
+      div_start    <= 1'b0;
+      qp_valid     <= 1'b0;
+      filler_valid <= 1'b0;
+      prepared     <= 1'b0;
     end else begin
       mul_start    <= 1'b0;
       div_start    <= 1'b0;
@@ -391,10 +448,8 @@ module pav_rc_frame
         // Request: state reset on a new rate configuration, then the target
         F_CHECK: begin
           if (config_changed) begin
-            level         <= '0;
-            qp_state      <= pic_qp_p;
-            history_count <= '0;
-            history_sum   <= '0;
+            level    <= '0;
+            qp_state <= pic_qp_p;
           end
           if (pic_mode == RC_FIXED_QP) begin
             state <= F_ANSWER;
@@ -405,12 +460,33 @@ module pav_rc_frame
         end
         F_CPB: begin
           if (mul_done) begin
+            state <= F_ERROR;
+          end
+        end
+        F_ERROR: begin
+          state <= F_BASE;
+        end
+        F_BASE: begin
+          if (window_on && window_room > 0) begin
+            mul_start <= 1'b1;
+            state     <= F_CAP;
+          end else begin
+            state <= F_TARGET;
+          end
+        end
+        F_CAP: begin
+          if (mul_done) begin
             state <= F_TARGET;
           end
         end
         F_TARGET: begin
-          target <= target_next;
-          state  <= F_ANSWER;
+          state <= F_RAISE;
+        end
+        F_RAISE: begin
+          if (!(pic_cbr && pic_idr) || raise_room >= ROOM_W'(natural) ||
+              raise == 4'(RAISE_MAX)) begin
+            state <= F_ANSWER;
+          end
         end
         F_ANSWER: begin
           qp_valid <= 1'b1;
@@ -436,13 +512,22 @@ module pav_rc_frame
           if (mul_done) begin
             if (pic_cbr) begin
               div_start <= (credit > 0);
-              state     <= F_DIVIDE;
+              state     <= F_CREDIT;
             end else begin
               state <= F_LEVEL;
             end
           end
         end
-        F_DIVIDE: begin
+        F_CREDIT: begin
+          if (!div_busy && !div_start) begin
+            state <= F_SHORT;
+          end
+        end
+        F_SHORT: begin
+          div_start <= (room > 0);
+          state     <= F_ROOM;
+        end
+        F_ROOM: begin
           if (!div_busy && !div_start) begin
             state <= F_FILLER;
           end
@@ -459,7 +544,8 @@ module pav_rc_frame
         end
         F_LEVEL: begin
           if (pic_cbr) begin
-            level <= level + BUFFER_W'(mul_product) + BUFFER_W'(size_product) - BUFFER_W'(pic_bitrate);
+            level <= level + BUFFER_W'(mul_product) + BUFFER_W'(size_product) -
+                BUFFER_W'(pic_bitrate);
           end else if (level + BUFFER_W'(size_product) > BUFFER_W'(pic_bitrate)) begin
             level <= level + BUFFER_W'(size_product) - BUFFER_W'(pic_bitrate);
           end else begin
@@ -480,27 +566,9 @@ module pav_rc_frame
               qp_state <= QP_W'(stepped);
             end
           end
-          evict <= history_full && (pic_fps != FPS_W'(1));
-          if (!pic_cbr || pic_fps == FPS_W'(1)) begin
-            state <= F_IDLE;
-          end else if (history_full) begin
-            state <= F_HIST_READ;
-          end else begin
-            state <= F_HIST_WRITE;
-          end
+          state <= F_HISTORY;
         end
-        F_HIST_READ: begin
-          state <= F_HIST_WRITE;
-        end
-        F_HIST_WRITE: begin
-          history_write <= history_write + 1'b1;
-          if (evict) begin
-            history_sum <= history_sum + HISTORY_SUM_W'(history_entry) -
-                HISTORY_SUM_W'(history_rdata);
-          end else begin
-            history_sum   <= history_sum + HISTORY_SUM_W'(history_entry);
-            history_count <= history_count + 1'b1;
-          end
+        F_HISTORY: begin
           state <= F_IDLE;
         end
         default: state <= F_IDLE;
@@ -509,12 +577,8 @@ module pav_rc_frame
   end
 
   // ---------------------------------------------------------------------------
-  // Multiplier operands and picture values
+  // Operands and intermediate values
   // ---------------------------------------------------------------------------
-
-  logic [TARGET_W-1:0] frame_target;
-
-  assign frame_target = pic_idr ? (target << 2) : target;
 
   always_ff @(posedge clk) begin
     case (state)
@@ -523,7 +587,7 @@ module pav_rc_frame
           mul_a <= '0;
           mul_b <= '0;
         end else if (frame_start) begin
-          mul_a <= frame_target;
+          mul_a <= target;
           mul_b <= mb_count;
         end else if (bits_valid) begin
           mul_a <= TARGET_W'(bits);
@@ -534,16 +598,14 @@ module pav_rc_frame
         mul_a <= TARGET_W'(pic_cpb);
         mul_b <= COUNT_MB_W'(pic_fps);
       end
+      F_BASE: begin
+        mul_a <= TARGET_W'(window_room);
+        mul_b <= COUNT_MB_W'(pic_fps);
+      end
       F_PREP_TOTAL: begin
         if (mul_done) begin
-          target_total <= mul_product;
-          mul_a        <= TARGET_W'(mb_count);
-          mul_b        <= COUNT_MB_W'(pic_fps);
-        end
-      end
-      F_PREP_RATE: begin
-        if (mul_done) begin
-          rate_total <= mul_product;
+          mul_a <= TARGET_W'(mb_count);
+          mul_b <= COUNT_MB_W'(pic_fps);
         end
       end
       F_FILLER: begin
@@ -556,18 +618,63 @@ module pav_rc_frame
   end
 
   always_ff @(posedge clk) begin
+    if (state == F_CPB && mul_done) begin
+      cpb_scaled <= mul_product;
+      error      <= error_next;
+    end
+    if (state == F_ERROR) begin
+      base    <= TARGET_W'(pic_idr ? (vbr_target <<< 2) : vbr_target);
+      natural <= TARGET_W'(pic_idr ? ((bitrate_wide - error_held) <<< 2) : (bitrate_wide - error_held));
+    end
+    if (state == F_BASE) begin
+      capped <= '0;
+    end
+    if (state == F_CAP && mul_done) begin
+      capped <= TARGET_W'(mul_product);
+    end
+    if (state == F_TARGET) begin
+      target     <= target_next;
+      raise_room <= ROOM_W'(target_next);
+      raise      <= '0;
+    end
+    if (state == F_RAISE && pic_cbr && pic_idr && raise_room < ROOM_W'(natural) &&
+        raise != 4'(RAISE_MAX)) begin
+      raise_room <= raise_room << 1;
+      raise      <= raise + 1'b1;
+    end
+    if (state == F_PREP_TOTAL && mul_done) begin
+      target_total <= mul_product;
+    end
+    if (state == F_PREP_RATE && mul_done) begin
+      rate_total <= mul_product;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (state == F_IDLE && bits_valid) begin
-      size <= bits;
+      size       <= bits;
+      skip_count <= skipped;
+      filler     <= '0;
     end
     if (state == F_BITS && mul_done) begin
       size_product <= mul_product;
     end
+    if (state == F_CREDIT) begin
+      credit_divided <= div_done || (credit_divided && !div_start);
+    end
+    if (state == F_BITS) begin
+      credit_divided <= 1'b0;
+      room_divided   <= 1'b0;
+    end
+    if (state == F_SHORT) begin
+      filler_raw <= filler_wanted;
+    end
+    if (state == F_ROOM && div_done) begin
+      room_divided <= 1'b1;
+    end
     if (state == F_FILLER) begin
       filler       <= filler_next;
       filler_bytes <= BYTE_COUNT_W'(filler_next >> 3);
-    end
-    if (state == F_BITS) begin
-      filler <= '0;
     end
   end
 
@@ -598,9 +705,10 @@ module pav_rc_frame
     end
   end
 
-  assign mb_target = frame_target;
+  assign mb_target = target;
+
   // Pulses are cleared on the unit clock, so they keep the gate open
   assign busy = (state != F_IDLE) || request_held || mul_start || mul_busy || mul_done ||
-      div_start || div_busy || div_done || qp_valid || filler_valid;
+      div_start || div_busy || div_done || qp_valid || filler_valid || history_busy;
 
 endmodule
