@@ -155,12 +155,16 @@ module pav_md
   // The S1 entry of the macroblock is read once, at stage start, because S1
   // of the macroblock two ahead writes the same entry once S3 has started
   logic            entry_early_skip;
+  logic            entry_force_intra;
+  logic            entry_forced;
   logic [QP_W-1:0] entry_qp;
 
   always_ff @(posedge clk_unit) begin
     if (stage.start) begin
-      entry_early_skip <= ime_out.entry[stage.slot].early_skip;
-      entry_qp         <= ime_out.entry[stage.slot].qp;
+      entry_early_skip  <= ime_out.entry[stage.slot].early_skip;
+      entry_force_intra <= ime_out.entry[stage.slot].force_intra;
+      entry_forced      <= ime_out.entry[stage.slot].forced;
+      entry_qp          <= ime_out.entry[stage.slot].qp;
     end
   end
 
@@ -181,6 +185,8 @@ module pav_md
       .stage_busy           (stage.busy),
       .slot                 (slot),
       .early_skip           (entry_early_skip),
+      .force_intra          (entry_force_intra),
+      .forced               (entry_forced),
       .qp                   (entry_qp),
       .fme_entry            (s2_out.fme[slot]),
       .intra16_mode         (s2_out.intra[slot].intra16_mode),

@@ -44,6 +44,8 @@ module pav_md_decide
     // Hand-off entries of the current slot
     output logic                       slot,
     input  logic                       early_skip,
+    input  logic                       force_intra,  // refresh column of rate control
+    input  logic                       forced,       // frame bit limit: P_Skip in a P picture
     input  logic          [  QP_W-1:0] qp,
     input  fme_result_t                fme_entry,
     input  intra16_mode_e              intra16_mode,
@@ -214,10 +216,10 @@ module pav_md_decide
       part_count <= '0;
     end else if (state == S_CHOOSE) begin
       part_vectors <= '0;
-      if (!p_picture) begin
+      if (!p_picture || force_intra) begin
         mb_type    <= MB_I_16X16;
         part_count <= '0;
-      end else if (early_skip) begin
+      end else if (early_skip || forced) begin
         mb_type         <= MB_P_SKIP;
         part_count      <= PART_COUNT_W'(1);
         part_vectors[0] <= skip_vector;
@@ -532,8 +534,8 @@ module pav_md_decide
 
   always_ff @(posedge clk) begin
     if (state == S_REPORT && skip_sad_valid) begin
-      sad_pass <= (skip_sad_luma < skip_threshold) && (skip_sad_cb < skip_threshold_chroma) &&
-          (skip_sad_cr < skip_threshold_chroma);
+      sad_pass <= forced || ((skip_sad_luma < skip_threshold) &&
+          (skip_sad_cb < skip_threshold_chroma) && (skip_sad_cr < skip_threshold_chroma));
     end
     if (state == S_REPORT && length_valid) begin
       over_limit  <= length_bits > ipcm_limit;
