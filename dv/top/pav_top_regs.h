@@ -114,6 +114,8 @@ inline uint32_t qp(unsigned qp_i, unsigned qp_p, unsigned qp_min, unsigned qp_ma
          ((qp_max & 0x3Fu) << 24);
 }
 
+constexpr uint32_t kGopRefreshEnable = 1u << 16;
+
 inline uint32_t rc_mode(unsigned mode, unsigned frame_rate, unsigned mb_qp_bound = 2) {
   return (mode & 3u) | ((frame_rate & 0xFFu) << 8) | ((mb_qp_bound & 0xFu) << 16);
 }

@@ -121,9 +121,9 @@ void StreamRunner::push(size_t job) {
   harness_.write_reg(kCoding, spec.coding);
   harness_.write_reg(kQp, spec.qp);
   harness_.write_reg(kGop, spec.gop);
-  harness_.write_reg(kRcMode, rc_mode(0, 30));
-  harness_.write_reg(kRcBitrate, 0);
-  harness_.write_reg(kRcCpbSize, 0);
+  harness_.write_reg(kRcMode, spec.rc_mode);
+  harness_.write_reg(kRcBitrate, spec.rc_bitrate);
+  harness_.write_reg(kRcCpbSize, spec.rc_cpb_size);
   harness_.write_reg(kSkipThreshold, spec.skip_threshold);
   harness_.write_reg(kExitThreshold, spec.exit_threshold);
   harness_.write_reg(kIpcmLimit, spec.ipcm_limit);

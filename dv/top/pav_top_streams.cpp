@@ -4,6 +4,8 @@
 // -----------------------------------------------------------------------------
 #include "pav_top_streams.h"
 
+#include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -138,6 +140,35 @@ void add_robust_cases(std::vector<StreamCase>& cases) {
   cases.push_back(skip);
 }
 
+// -----------------------------------------------------------------------------
+// Rate group
+// -----------------------------------------------------------------------------
+std::vector<JobSpec> with_rate(std::vector<JobSpec> jobs, uint32_t mode_register, uint32_t bitrate,
+                               uint32_t cpb_size) {
+  for (JobSpec& job : jobs) {
+    job.rc_mode     = mode_register;
+    job.rc_bitrate  = bitrate;
+    job.rc_cpb_size = cpb_size;
+    job.qp          = qp(28, 30, 10, 51);
+  }
+  return jobs;
+}
+
+void add_rate_cases(std::vector<StreamCase>& cases) {
+  // Ten pictures per second, so the history is full from the eleventh on
+  StreamCase cbr = make_case("cbr_pan_320x240", "rate",
+                             with_rate(sequence_jobs("pan_320x240", 24), rc_mode(1, 10), 170000, 340000));
+  cbr.needs.filler       = true;
+  cbr.needs.first_window = 10;
+  cases.push_back(cbr);
+
+  std::vector<JobSpec> refresh = with_rate(sequence_jobs("pan_320x240", 8), rc_mode(2, 10), 170000, 340000);
+  for (JobSpec& job : refresh) job.gop = kGopRefreshEnable;
+  StreamCase column = make_case("refresh_vbr_pan_320x240", "rate", refresh);
+  column.needs.refresh = true;
+  cases.push_back(column);
+}
+
 }  // namespace
 
 const std::vector<StreamCase>& stream_cases() {
@@ -145,6 +176,7 @@ const std::vector<StreamCase>& stream_cases() {
     std::vector<StreamCase> list;
     add_stream_cases(list);
     add_robust_cases(list);
+    add_rate_cases(list);
     return list;
   }();
   return cases;
@@ -202,7 +234,9 @@ pav_model::JobRegisters job_registers(const JobSpec& job) {
   registers.coding         = job.coding;
   registers.qp             = job.qp;
   registers.gop            = job.gop;
-  registers.rc_mode        = rc_mode(0, 30);
+  registers.rc_mode        = job.rc_mode;
+  registers.rc_bitrate     = job.rc_bitrate;
+  registers.rc_cpb_size    = job.rc_cpb_size;
   registers.skip_threshold = job.skip_threshold;
   registers.exit_threshold = job.exit_threshold;
   registers.ipcm_limit     = job.ipcm_limit;
@@ -507,6 +541,78 @@ std::vector<std::string> vector_range_errors(const pav_model::FrameResult& frame
   return errors;
 }
 
+namespace {
+
+// CPB bounds of the leaky bucket of the encoder specification, section 9.4,
+// from the access unit sizes with their filler, the one-second windows, the
+// filler and the refresh column
+std::vector<std::string> rate_errors(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
+                                     const std::vector<JobSpec>& jobs) {
+  std::vector<std::string> errors;
+  if (jobs.empty() || frames.empty()) return errors;
+  const unsigned mode      = jobs[0].rc_mode & 3u;
+  const int64_t  rate      = (jobs[0].rc_mode >> 8) & 0xFFu;
+  const int64_t  bitrate   = jobs[0].rc_bitrate;
+  const int64_t  cpb_size  = jobs[0].rc_cpb_size;
+  const size_t   count     = std::min(frames.size(), jobs.size());
+  bool           filler    = false;
+  int64_t        level     = 0;
+  std::vector<int64_t> sizes;
+  for (size_t index = 0; index < count; ++index) {
+    const int64_t size = 8 * int64_t(frames[index].bytes.size());
+    filler |= frames[index].filler_bytes > 0;
+    sizes.push_back(size);
+    if (mode != 1 && mode != 2) continue;
+    level += rate * size - bitrate;
+    if (mode == 2) level = std::max<int64_t>(0, level);
+    if (level < 0) {
+      errors.push_back("picture " + std::to_string(index) + " overflows the CPB");
+    } else if (level > rate * cpb_size) {
+      errors.push_back("picture " + std::to_string(index) + " underflows the CPB");
+    }
+  }
+  if (needs.first_window >= 0) {
+    double worst = 0.0;
+    for (size_t first = size_t(needs.first_window); first + size_t(rate) <= count; ++first) {
+      int64_t window = 0;
+      for (size_t index = first; index < first + size_t(rate); ++index) window += sizes[index];
+      const double deviation = double(window - bitrate) / double(bitrate);
+      if (std::abs(deviation) > std::abs(worst)) worst = deviation;
+      if (std::abs(deviation) > 0.05) {
+        errors.push_back("window from picture " + std::to_string(first) + " holds " + std::to_string(window) +
+                         " bits, " + std::to_string(100.0 * deviation) + "% off RC_BITRATE");
+      }
+    }
+    std::printf("    worst one-second window %+.2f%%\n", 100.0 * worst);
+  }
+  if (needs.filler && !filler) errors.push_back("no access unit carries filler data");
+  if (needs.refresh) {
+    int  p_pictures = 0;
+    bool refreshed  = false;
+    for (size_t index = 0; index < count; ++index) {
+      const pav_model::FrameResult& frame = frames[index];
+      if (frame.type == pav_model::FrameType::IDR) {
+        p_pictures = 0;
+        continue;
+      }
+      ++p_pictures;
+      const int width  = static_cast<int>((jobs[index].width + 15) / 16);
+      const int column = (p_pictures - 1) % width;
+      for (size_t number = size_t(column); number < frame.macroblocks.size(); number += size_t(width)) {
+        if (is_inter(frame.macroblocks[number].type)) {
+          errors.push_back("picture " + std::to_string(index) + ": macroblock " + std::to_string(number) +
+                           " of the refresh column is inter");
+        }
+        refreshed = true;
+      }
+    }
+    if (!refreshed) errors.push_back("no P picture with a refresh column");
+  }
+  return errors;
+}
+
+}  // namespace
+
 std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
                                      const std::vector<JobSpec>& jobs) {
   bool ipcm            = false;
@@ -538,6 +644,7 @@ std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<p
   }
 
   std::vector<std::string> unmet;
+  for (const std::string& line : rate_errors(needs, frames, jobs)) unmet.push_back(line);
   if (needs.ipcm && !ipcm) unmet.push_back("no macroblock was coded as I_PCM");
   if (needs.skip_then_intra && !skip_then_intra) {
     unmet.push_back("no early-skip macroblock is followed by an intra one");

@@ -36,6 +36,9 @@ struct JobSpec {
   uint32_t    qp             = pav_regs::qp(26, 28, 0, 51);
   uint32_t    coding         = 0;
   uint32_t    gop            = 0;
+  uint32_t    rc_mode        = pav_regs::rc_mode(0, 30);
+  uint32_t    rc_bitrate     = 0;
+  uint32_t    rc_cpb_size    = 0;
   uint32_t    skip_threshold = 0x00800200u;
   uint32_t    exit_threshold = 0;
   uint32_t    ipcm_limit     = 0x00000C80u;
@@ -49,6 +52,12 @@ struct CaseNeeds {
   bool ipcm         = false;  // some macroblock is I_PCM
   bool far_off      = false;  // blocks predicted from wholly outside every edge
   bool skip_then_intra = false;  // an early-skip macroblock followed by an intra one
+  bool filler       = false;  // some access unit carries filler data
+  bool refresh      = false;  // the refresh column of every P picture is intra
+  // First picture of the one-second windows whose size must be within 5% of
+  // RC_BITRATE, or -1 for no window check. The CPB is checked from the access
+  // unit sizes whenever RC_MODE selects CBR or VBR.
+  int  first_window = -1;
 };
 
 struct StreamCase {

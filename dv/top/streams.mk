@@ -19,7 +19,7 @@ STREAM_RUN     := $(STREAM_BIN) --seed 1 $(TOP_TB_RUN) +verilator+seed+1
 MODEL_CASES    := $(TOP_TB_BUILD)/model_cases
 
 .PHONY: test-top-cases-model test-top-streams test-top-stream-group test-top-corner-group \
-        test-top-robust-group \
+        test-top-robust-group test-top-rate \
         test-top-measure
 
 $(CASES_OUT)/%.nv12: $(CASES_DIR)/pav_cases.sh $(CASES_DIR)/pav_synth.py
@@ -54,6 +54,11 @@ test-top-robust-group: $(STREAM_BIN) $(STREAM_FILES)
 # The three groups, side by side under make -j 2
 test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-group
 	@echo "PASS test-top-streams"
+
+# CBR and column refresh on the design, with the CPB and one-second window
+# checks of the rate cases
+test-top-rate: $(STREAM_BIN) $(CASES_OUT)/pan_320x240.nv12
+	$(STREAM_RUN) --group rate
 
 # Figures against the requirements' targets, each printed as a FIGURE line
 test-top-measure: $(STREAM_BIN) $(STREAM_FILES)

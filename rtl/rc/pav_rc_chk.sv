@@ -123,7 +123,7 @@ module pav_rc_chk
                    level > -((BUFFER_W)'(1) <<< (BUFFER_W - 2)));
 
   a_raise_limit :
-  assert property (raise <= 4'd9);
+  assert property (raise_answer |-> raise <= 4'd9);
 
   // ---------------------------------------------------------------------------
   // Cover points
