@@ -6,7 +6,7 @@ CASES_DIR      := dv/tests/cases
 CASES_OUT      := $(BUILD)/cases
 STREAM_CASES   := testsrc_352x288 testsrc2_640x360 testsrc2_1920x1080 smptebars_250x134 \
                   smptebars_640x360 mandelbrot_352x288 pan_352x288 pan_302x170 rotate_640x360 \
-                  edges_352x288 skipintra_320x192 noise_64x48
+                  edges_352x288 skipintra_320x192 noise_64x48 pan_320x240
 STREAM_FILES   := $(addprefix $(CASES_OUT)/,$(addsuffix .nv12,$(STREAM_CASES)))
 STREAM_CPP     := dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp dv/top/pav_top_stream_run.cpp \
                   dv/top/pav_top_cases.cpp \
@@ -57,7 +57,7 @@ test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-gr
 
 # CBR and column refresh on the design, with the CPB and one-second window
 # checks of the rate cases
-test-top-rate: $(STREAM_BIN) $(CASES_OUT)/pan_320x240.nv12
+test-top-rate: $(STREAM_BIN) $(STREAM_FILES)
 	$(STREAM_RUN) --group rate
 
 # Figures against the requirements' targets, each printed as a FIGURE line

@@ -40,7 +40,7 @@ module pav_rc
   logic                  rate_on;
   logic [  TARGET_W-1:0] mb_target;
   logic [ PRODUCT_W-1:0] target_total;
-  logic [ PRODUCT_W-1:0] rate_total;
+  logic [RATE_TOTAL_W-1:0] rate_total;
   logic                  prepared;
   logic [COUNT_MB_W-1:0] mb_count;
 

@@ -30,7 +30,7 @@ module pav_rc_frame
     output logic                           rate_on,
     output logic        [    TARGET_W-1:0] mb_target,
     output logic        [   PRODUCT_W-1:0] target_total,
-    output logic        [   PRODUCT_W-1:0] rate_total,
+    output logic        [RATE_TOTAL_W-1:0] rate_total,
     output logic                           prepared,
     output logic                           busy
 );
@@ -62,7 +62,8 @@ module pav_rc_frame
   localparam int WIDE_W = BUFFER_W + 2;
   localparam int DIV_N_W = BUFFER_W - 10;
   localparam int RAISE_MAX = 9;
-  localparam int ROOM_W = TARGET_W + 4 + 1;
+  localparam int ROOM_W = TARGET_W + 1;
+  localparam int FILLER_W = BITS_W - 3;
 
   frame_state_e state;
 
@@ -204,7 +205,12 @@ module pav_rc_frame
   logic        [HISTORY_SUM_W-1:0] history_sum;
   logic        [       BITS_W-1:0] size;
   logic        [       BITS_W-1:0] filler;
+  logic        [     FILLER_W-1:0] filler_count;
   logic                            window_on;
+
+  // Filler is a whole number of bytes
+  assign filler       = {filler_count, 3'b000};
+  assign filler_bytes = BYTE_COUNT_W'(filler_count);
 
   pav_rc_history u_history (
       .clk  (clk),
@@ -318,8 +324,8 @@ module pav_rc_frame
   logic signed [ SHORT_W-1:0] window_short;
   logic signed [ SHORT_W-1:0] shortfall;
   logic        [ SHORT_W-1:0] rounded;
-  logic        [  BITS_W-1:0] filler_raw;
-  logic        [  BITS_W-1:0] filler_wanted;
+  logic        [FILLER_W-1:0] filler_raw;
+  logic        [FILLER_W-1:0] filler_wanted;
   logic        [ DIV_N_W-1:0] filler_cap;
   logic        [  BITS_W-1:0] filler_next;
   logic                       credit_divided;
@@ -350,9 +356,9 @@ module pav_rc_frame
       shortfall = window_short;
     end
     rounded       = (SHORT_W'(shortfall) + SHORT_W'(7)) & ~SHORT_W'(7);
-    filler_wanted = BITS_W'(rounded);
+    filler_wanted = FILLER_W'(rounded >> 3);
     if (rounded != '0 && rounded < SHORT_W'(FILLER_MIN_BITS)) begin
-      filler_wanted = BITS_W'(FILLER_MIN_BITS);
+      filler_wanted = FILLER_W'(FILLER_MIN_BITS / 8);
     end
   end
 
@@ -360,7 +366,7 @@ module pav_rc_frame
   assign filler_cap = room_divided ? (div_quotient & ~DIV_N_W'(7)) : '0;
 
   always_comb begin
-    filler_next = filler_raw;
+    filler_next = {filler_raw, 3'b000};
     if (DIV_N_W'(filler_next) > filler_cap) begin
       filler_next = BITS_W'(filler_cap);
     end
@@ -373,15 +379,30 @@ module pav_rc_frame
   // Frame QP step
   // ---------------------------------------------------------------------------
 
-  localparam int SCALE_W = PRODUCT_W + 7;
+  localparam int X_W = PRODUCT_W + 6;
 
-  logic        [    SCALE_W-1:0] scaled;
-  logic        [    SCALE_W-1:0] limit_up3;
-  logic        [    SCALE_W-1:0] limit_up2;
-  logic        [    SCALE_W-1:0] limit_up1;
-  logic        [    SCALE_W-1:0] limit_down3;
-  logic        [    SCALE_W-1:0] limit_down2;
-  logic        [    SCALE_W-1:0] limit_down1;
+  // X against 102, 81, 72, 40, 51 and 57 times the target, from five multiples
+  logic [       X_W-1:0] scaled;
+  logic [TARGET_W+5:0] target_51;
+  logic [TARGET_W+6:0] target_81;
+  logic [TARGET_W+5:0] target_57;
+  logic [TARGET_W+3:0] target_9;
+  logic [TARGET_W+2:0] target_5;
+  logic [       X_W-1:0] limit_up3;
+  logic [       X_W-1:0] limit_up2;
+  logic [       X_W-1:0] limit_up1;
+  logic [       X_W-1:0] limit_down3;
+  logic [       X_W-1:0] limit_down2;
+  logic [       X_W-1:0] limit_down1;
+
+  assign scaled      = {size_product, 6'b000000};
+  assign limit_up3   = X_W'({target_51, 1'b0});
+  assign limit_up2   = X_W'(target_81);
+  assign limit_up1   = X_W'({target_9, 3'b000});
+  assign limit_down3 = X_W'({target_5, 3'b000});
+  assign limit_down2 = X_W'(target_51);
+  assign limit_down1 = X_W'(target_57);
+
   logic        [ COUNT_MB_W-1:0] skip_count;
   logic                          mostly_skipped;
   logic signed [         QP_W+2:0] stepped;
@@ -646,15 +667,15 @@ module pav_rc_frame
       target_total <= mul_product;
     end
     if (state == F_PREP_RATE && mul_done) begin
-      rate_total <= mul_product;
+      rate_total <= RATE_TOTAL_W'(mul_product);
     end
   end
 
   always_ff @(posedge clk) begin
     if (state == F_IDLE && bits_valid) begin
       size       <= bits;
-      skip_count <= skipped;
-      filler     <= '0;
+      skip_count   <= skipped;
+      filler_count <= '0;
     end
     if (state == F_BITS && mul_done) begin
       size_product <= mul_product;
@@ -673,21 +694,18 @@ module pav_rc_frame
       room_divided <= 1'b1;
     end
     if (state == F_FILLER) begin
-      filler       <= filler_next;
-      filler_bytes <= BYTE_COUNT_W'(filler_next >> 3);
+      filler_count <= filler_next[BITS_W-1:3];
     end
   end
 
-  // Six multiples of the target, a cycle ahead of the comparison
+  // Multiples of the target, a cycle ahead of the comparison
   always_ff @(posedge clk) begin
     if (state == F_SCALE) begin
-      scaled      <= SCALE_W'(size_product) << 6;
-      limit_up3   <= SCALE_W'(target) * SCALE_W'(STEP_UP3);
-      limit_up2   <= SCALE_W'(target) * SCALE_W'(STEP_UP2);
-      limit_up1   <= SCALE_W'(target) * SCALE_W'(STEP_UP1);
-      limit_down3 <= SCALE_W'(target) * SCALE_W'(STEP_DOWN3);
-      limit_down2 <= SCALE_W'(target) * SCALE_W'(STEP_DOWN2);
-      limit_down1 <= SCALE_W'(target) * SCALE_W'(STEP_DOWN1);
+      target_51 <= (TARGET_W + 6)'(target) * (TARGET_W + 6)'(STEP_DOWN2);
+      target_81 <= (TARGET_W + 7)'(target) * (TARGET_W + 7)'(STEP_UP2);
+      target_57 <= (TARGET_W + 6)'(target) * (TARGET_W + 6)'(STEP_DOWN1);
+      target_9  <= (TARGET_W + 4)'(target) * (TARGET_W + 4)'(STEP_UP1 / 8);
+      target_5  <= (TARGET_W + 3)'(target) * (TARGET_W + 3)'(STEP_DOWN3 / 8);
     end
   end
 

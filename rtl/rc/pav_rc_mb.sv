@@ -18,16 +18,16 @@ module pav_rc_mb
     input  logic                 rate_on,
     input  logic [ TARGET_W-1:0] mb_target,
     input  logic [PRODUCT_W-1:0] target_total,
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic [PRODUCT_W-1:0] rate_total,
-    // verilator lint_on UNUSEDSIGNAL
+    input  logic [RATE_TOTAL_W-1:0] rate_total,
     input  logic                 prepared,
     // Bits after each macroblock
     input  logic                 bits_valid,
     input  logic [   BITS_W-1:0] bits,
     // Request of S1
     input  logic                 qp_req,
+    // verilator lint_off UNUSEDSIGNAL
     input  mb_pos_t              qp_pos,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                 qp_valid,
     output logic [     QP_W-1:0] qp,
     output logic                 force_intra,
@@ -46,6 +46,7 @@ module pav_rc_mb
 
   localparam int HALF_W = 12;
   localparam int PARTIAL_W = BITS_W + HALF_W;
+  localparam int HIGH_W = RATE_TOTAL_W - HALF_W;
   localparam int DEV_W = PRODUCT_W + 11;
   localparam int BITS_DEPTH = MB_DELAY;
 
@@ -105,16 +106,16 @@ module pav_rc_mb
   // Request
   // ---------------------------------------------------------------------------
 
-  // verilator lint_off UNUSEDSIGNAL
-  mb_pos_t pos;
-  // verilator lint_on UNUSEDSIGNAL
-  logic    delayed;
+  logic [    MB_X_W-1:0] pos_x;
+  logic [MB_INDEX_W-1:0] pos_index;
+  logic                  delayed;
 
-  assign delayed = (pos.index >= MB_INDEX_W'(MB_DELAY));
+  assign delayed = (pos_index >= MB_INDEX_W'(MB_DELAY));
 
   always_ff @(posedge clk) begin
     if (state == M_IDLE && qp_req) begin
-      pos <= qp_pos;
+      pos_x     <= qp_pos.x;
+      pos_index <= qp_pos.index;
     end
   end
 
@@ -151,25 +152,27 @@ module pav_rc_mb
   // ---------------------------------------------------------------------------
 
   logic        [ PARTIAL_W-1:0] partial_low;
-  logic        [ PARTIAL_W-1:0] partial_high;
+  logic        [BITS_W+HIGH_W-1:0] partial_high;
   logic        [ PRODUCT_W-1:0] spent_total;
   logic        [ PRODUCT_W-1:0] target_spent;
   logic signed [     DEV_W-1:0] deviation;
   logic signed [     DEV_W-1:0] scale;
+
+  assign scale = $signed(DEV_W'(target_total));
   logic signed [           2:0] delta;
 
-  // F times N is below 2^23, two halves of twelve bits
+  // F times N in two parts
   always_ff @(posedge clk) begin
     if (bits_pop) begin
       partial_low  <= PARTIAL_W'(bits_head) * PARTIAL_W'(rate_total[HALF_W-1:0]);
-      partial_high <= PARTIAL_W'(bits_head) * PARTIAL_W'(rate_total[2*HALF_W-1:HALF_W]);
+      partial_high <= (BITS_W + HIGH_W)'(bits_head) *
+          (BITS_W + HIGH_W)'(rate_total[RATE_TOTAL_W-1:HALF_W]);
     end
     if (state == M_PRODUCT) begin
       spent_total <= PRODUCT_W'(partial_low) + (PRODUCT_W'(partial_high) << HALF_W);
     end
     if (state == M_SUM) begin
       deviation <= $signed(DEV_W'(spent_total)) - $signed(DEV_W'(target_spent));
-      scale     <= $signed(DEV_W'(target_total));
     end
   end
 
@@ -233,7 +236,7 @@ module pav_rc_mb
         qp <= QP_W'(raised);
       end
       force_intra <= (cfg.frame_type == FRAME_P) && cfg.coding.refresh_enable &&
-          (pos.x == column);
+          (pos_x == column);
       forced <= 1'b0;
     end
   end

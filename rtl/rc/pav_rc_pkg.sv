@@ -13,9 +13,10 @@ package pav_rc_pkg;
 
   // Buffer level and targets, all in bits times the frame rate
   localparam int BUFFER_W = 52;
-  localparam int TARGET_W = 36;
+  localparam int TARGET_W = 35;
   localparam int COUNT_MB_W = 15;
   localparam int PRODUCT_W = TARGET_W + COUNT_MB_W;
+  localparam int RATE_TOTAL_W = FPS_W + COUNT_MB_W;
 
   // One-second history of picture sizes
   localparam int HISTORY_DEPTH = 256;
@@ -25,7 +26,8 @@ package pav_rc_pkg;
   // Macroblock QP delay
   localparam int MB_DELAY = 8;
 
-  // Frame QP steps, X = 64 F b against multiples of the target
+  // Frame QP steps, X = 64 F b against multiples of the target. 102, 72 and
+  // 40 are taken as 2 x 51, 8 x 9 and 8 x 5.
   localparam int STEP_UP3 = 102;
   localparam int STEP_UP2 = 81;
   localparam int STEP_UP1 = 72;
