@@ -3,7 +3,7 @@
 # Mutant runs of the units whose tests pass
 # -----------------------------------------------------------------------------
 
-MUTANT_UNITS := ctrl axi ime mc md wcache fme ec intra dbk tq
+MUTANT_UNITS := ctrl axi ime mc md wcache fme ec intra dbk tq rc
 MUTANT_IDS   := $(shell awk -F'\t' 'NR > 1 && index(" $(MUTANT_UNITS) ", " " $$2 " ") { print $$1 }' \
                   dv/mutants/table.tsv)
 

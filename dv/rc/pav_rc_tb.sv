@@ -276,6 +276,15 @@ module pav_rc_tb
     end
     repeat (pick(1, 30)) @(negedge clk);
     frame.frame_active = 1'b0;
+
+    // The unit's clock stops once its update is done
+    repeat (200) @(negedge clk);
+    idle_edges = 0;
+    repeat (20) @(negedge clk);
+    if (idle_edges != 0) begin
+      $display("ERROR unit clock ran %0d times while idle", idle_edges);
+      errors++;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -283,18 +292,21 @@ module pav_rc_tb
   // ---------------------------------------------------------------------------
 
   int idr_raised;
+  int idle_edges;
   int filler_capped;
   int window_capped;
   int skip_held;
 
   initial begin
     idr_raised    = 0;
+    idle_edges    = 0;
     filler_capped = 0;
     window_capped = 0;
     skip_held     = 0;
   end
 
   always @(posedge dut.clk_unit) begin
+    idle_edges++;
     if (rst_n) begin
       if (dut.u_pav_rc_chk.raise_answer && dut.u_frame.raise != '0) idr_raised++;
       if (dut.u_pav_rc_chk.filler_capped) filler_capped++;
