@@ -313,8 +313,48 @@ frame_num is 0 for an IDR picture and increases by one, modulo 16, with every
 later frame. idr_pic_id is 0 for the first IDR picture after reset and
 increases by one, modulo 65536, with every later IDR picture. SPS and PPS are
 written before every IDR picture and before any picture whose ENTROPY_MODE or
-CHROMA_QP_OFFSET differs from the previous frame's. With MODE = 0 the frame QP
-is QP_I for an IDR picture and QP_P for a P picture.
+CHROMA_QP_OFFSET differs from the previous frame's. The frame QP follows
+section 6.4.
+
+6.4 Rate control
+----------------
+
+RC_MODE.MODE selects the rate control of a job. Like every staged register,
+RC_MODE, RC_BITRATE, RC_CPB_SIZE, QP and GOP are copied at JOB_PUSH, and the
+copy takes effect when the job's frame starts, so a write never changes a frame
+in progress. The modes are listed in the following table.
+
+====== ======== ===============================================================
+MODE   Name     Behaviour
+====== ======== ===============================================================
+0      fixed QP frame QP is QP_I for an IDR picture and QP_P for a P picture,
+                and every macroblock is coded at the frame QP
+1      CBR      frame QP from the CPB model of the encoder specification
+                (section 9.4), macroblock QP within MB_QP_BOUND of it, and a
+                filler data NAL unit after the slice when the picture falls
+                short of the rate
+2      VBR      as CBR, but without filler and without the one-second
+                history
+====== ======== ===============================================================
+
+In CBR and VBR the QP of each macroblock stays within QP_MIN to QP_MAX. The
+CPB model starts empty, with QP_P as the P frame QP, after reset and at the
+first frame whose RC_MODE, RC_BITRATE or RC_CPB_SIZE differs from the previous
+frame's. An aborted frame leaves the model as the frame before it left it,
+unless the abort comes after the frame's last slice byte, in which case the
+frame counts with its full size.
+
+The filler data NAL unit is written into the ring after the slice and counts
+in STAT_BYTES. STAT_INFO.QP holds the frame QP, which is the slice QP.
+
+With GOP.REFRESH_ENABLE set, one macroblock column of every P picture is coded
+intra. The column advances by one with every P picture and starts at column 0
+after each IDR picture (encoder specification, section 9.6).
+
+The forced macroblock modes near the frame bit limit (encoder specification,
+section 9.5) are not built. The design codes every macroblock at its rate
+control QP, so a picture that would need them can make the decoder's buffer
+underflow.
 
 6.3 Frame end and status queue
 ------------------------------

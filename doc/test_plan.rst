@@ -68,6 +68,15 @@ cabac-bin      bins: I and P frames of every macroblock type, P_Skip runs,
                macroblocks, levels to the 16-bit limit, vector differences
                of any size, stray fields in records, aborts, stalls on both
                sides
+test-rc        rate control through its interfaces against the arithmetic of
+               the model's rate control, reproduced in a DPI-C file: 624
+               pictures in fixed QP, CBR and VBR at random rates, CPB sizes,
+               frame rates of 1 to 255, QP ranges, bounds, sizes, skip counts
+               and macroblock bit counts; frame QP, filler, macroblock QP,
+               refresh flag and forced flag compared at every step; a CPB
+               driven past its size followed by a quiet scene; IDR raise,
+               filler cap, window cap and skip rule each reached; the unit
+               clock stopped while idle
 test-top       register map, push rules, queues, interrupt, resets, races
 ============== =================================================================
 
@@ -147,6 +156,7 @@ rotate_640x360       NumPy camera, seed 7                       5      (2.3, -1.
 edges_352x288        NumPy edge shifts, seed 11                 5      (±40, ±24), whole samples
 skipintra_320x192    NumPy static texture, seed 17              3      see the case below
 noise_64x48          NumPy uniform noise, seed 13               2      none
+pan_320x240          NumPy camera, seed 19                      60     (1.35, -0.55), 0.12 degree
 ==================== ========================================== ====== ==========================
 
 Each frame of edges_352x288 is the previous frame moved by a whole-sample
@@ -268,8 +278,33 @@ The following cases of the encoder specification have no top-level test yet.
 * CBR at 320x240 and 300 kbit/s, a long static scene followed by a detailed
   one. The CPB never underflows (encoder specification, section 9.5).
 
-The two CBR cases run on the model in ``make test-model-rate``, because the
-design does not build CBR yet.
+The two CBR cases run on the model in ``make test-model-rate``. The design
+runs CBR on the pan only (section 3.7).
+
+3.7 Rate cases
+--------------
+
+``make test-top-rate`` runs the group ``rate`` on the design against the
+model, with the checks of section 3.3 and the checks below, computed from the
+access unit sizes of the stream. The cases are listed in the following table.
+
+======================== ======================================================================
+Case                     Stimulus and checks
+======================== ======================================================================
+cbr_pan_320x240          pan_320x240, 24 frames, CBR at 10 pictures per second, 170 kbit/s,
+                         CPB 340 kbit, QP_P 30, QP_MIN 10, MB_QP_BOUND 2. The CPB neither
+                         overflows nor underflows, some access unit carries filler data,
+                         and every one-second window from picture 10 on is within ±5% of
+                         RC_BITRATE
+refresh_vbr_pan_320x240  pan_320x240, 8 frames, VBR at the same rate with
+                         GOP.REFRESH_ENABLE. The CPB does not underflow, and every
+                         macroblock of the refresh column of each P picture is intra
+======================== ======================================================================
+
+The CPB check follows the leaky bucket of the encoder specification, section
+9.4: ``F`` times the encoder buffer level after picture ``k`` is the sum of
+``F`` times the access unit sizes with filler, less ``(k + 1) R``, and must
+stay within 0 and ``F B``. In VBR the level does not go below 0.
 
 4. Coverage
 ===========
