@@ -77,8 +77,9 @@ The top-level tests of `make test` are `test-top` (registers, queues,
 interrupt, resets and races), `test-top-encode` (short encodes against the
 model at the default and the 64-bit bus build), `test-top-streams` (the
 sequence, corner and robustness cases of `doc/test_plan.rst`),
-`test-top-cases-model` (the same cases on the model alone) and
-`test-top-measure` (the figures of the requirements). Their sequences are
+`test-top-cases-model` (the same cases on the model alone), `test-top-rate`
+(CBR and column refresh against the model, with the CPB and one-second window
+checks) and `test-top-measure` (the figures of the requirements). Their sequences are
 generated into `build/cases` by the scripts in `dv/tests/cases`. Top-level
 tests that are expected to fail are listed with their reasons in
 `dv/top/known_failures.tsv`. The harness reports a listed test that fails as
@@ -139,16 +140,16 @@ The following table gives the state of each part.
 | Integer motion estimation | built | `make test-ime` |
 | Fractional motion estimation | full form, 49 quarter-sample candidates per partition | `make test-fme` |
 | Intra search | 16x16 and chroma modes | `make test-intra` |
-| Mode decision | built, without I_NxN and without forced-mode inputs | `make test-md` |
+| Mode decision | built, without I_NxN, with the forced-intra and forced-skip inputs | `make test-md` |
 | Motion compensation | built | `make test-mc` |
 | Transform, quantization, reconstruction | built with the CAVLC length and the I_PCM re-coding, without intra 4x4 | `make test-tq` |
 | Deblocking and reconstruction writer | built | `make test-dbk` |
 | Entropy coder (CAVLC), headers, ring writer | built | `make test-ec` |
 | CABAC arithmetic coder and context store | built, not yet instantiated by the entropy coder | `make test-ec-cabac` |
 | CABAC binarizer | built, not yet instantiated in the entropy coder | `make test-ec-cabac-bin` |
-| Rate control | fixed QP only | through the top-level tests |
+| Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh; without the forced modes of the frame bit limit | `make test-rc`, `make test-top-rate` |
 | Whole encoder, I and P pictures, CAVLC | built | `make test-top-encode`, `make test-top-streams` |
-| CABAC slice data in the entropy coder, intra 4x4, CBR and VBR, column refresh | specified, not built | none |
+| CABAC slice data in the entropy coder, intra 4x4, forced modes of rate control | specified, not built | none |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac`, `make test-model-rate` |
 
 ## Measured results
@@ -175,8 +176,9 @@ per unit in `tools/README.rst`.
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, transform) and 0.03 ns (integer search), not repeated on the merged tree. The CABAC coder on its own meets it with 0.24 ns | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-ec-cabac` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, transform) and 0.03 ns (integer search), not repeated on the merged tree. The CABAC coder on its own meets it with 0.24 ns, rate control with 0.08 ns | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-ec-cabac`, `make synth-rc` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
+| One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.72% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -1.96% worst (CAVLC), -2.87% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
 | Formal proofs | every proof passes | 6 of 6 pass, 4 unbounded and 2 bounded (depths in the test plan) | `make formal` |
 | Wall time of `make check` from a clean clone, 8 cores | 10 minutes | 8 min 51 s and 11 min 8 s of wall time in two runs (54 and 67 min of CPU time), so the aim is not always met | `.ci/run` |
@@ -199,13 +201,17 @@ Each line gives an open point and its reason.
    searched rather than early-skipped, the transform fetches its six source
    strips one after another, and the integer search keeps its gate open
    while it waits in the skip check.
-3. The CABAC slice data path of the entropy coder, intra 4x4, CBR and VBR
-   rate control, macroblock QP variation, filler, the frame bit limit and
-   column refresh are specified in `doc/encoder.rst` and modelled in
-   `dv/model`, but not built in the RTL. The CABAC binarizer and arithmetic
-   coder are built and tested on their own, and the entropy coder does not
-   instantiate them yet.
-   Mode decision has no inputs for forced modes yet.
+3. The CABAC slice data path of the entropy coder, intra 4x4 and the
+   frame bit limit of rate control (the QP 51 lift and the forced modes of
+   `doc/encoder.rst` section 9.5) are specified and modelled in `dv/model`,
+   but not built in the RTL. The CABAC binarizer and arithmetic coder are
+   built and tested on their own, and the entropy coder does not instantiate
+   them yet. The frame bit limit needs the bits ahead of the slice data
+   (`Hd`) from the entropy coder and a zero-level path in the transform for
+   forced intra macroblocks. Rate control never asserts its forced flag, so
+   a picture that would need the limit differs from the model and can make
+   the decoder's buffer underflow. The unit test compares the flag with 0
+   only, and the top-level rate cases run where the model forces nothing.
 4. The model's CABAC streams decode with ffmpeg to the model's
    reconstruction (`make test-model-ffmpeg-cabac`), but only for I slices
    and cabac_init_idc 0, which the specification fixes. The m and n values
@@ -234,7 +240,8 @@ Each line gives an open point and its reason.
    that `make test-ime` uses was measured with testbench readers, not with
    the real units.
 8. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
-   transform, 0.03 ns for the integer search, 0.12 ns for the window cache.
+   transform, 0.03 ns for the integer search, 0.08 ns for rate control,
+   0.12 ns for the window cache.
 9. The synthesis warning check of `make synth` waives reads past the end of
    an array in the window cache (4), the integer search (4) and the
    transform (1), and constant register bits in those units and the
@@ -247,8 +254,8 @@ Each line gives an open point and its reason.
     and the fractional search assert the configured range.
 11. A forced intra macroblock is not searched by the fractional search, which
     writes zero vectors with the largest cost into its entry. Mode decision
-    then never chooses an inter type for it, but only because it has no
-    forced-mode input yet. No top-level test covers a refresh column.
+    chooses intra 16x16 for it by its forced-intra input. The refresh column
+    runs at the top level in VBR only (`make test-top-rate`).
 12. `make coverage` and `make formal` are not part of `make check`. Under
     the load of a shared machine they took 77 and 15 minutes of wall time,
     against the half hour that CI aims at. The coverage figure was measured
@@ -268,8 +275,9 @@ Each line gives an open point and its reason.
     `dv/mutants/known.tsv` as well.
 14. The top-level cases of section 3.6 of the test plan are not written: the
     colour change at equal luma and the one-sample stripes under a
-    half-sample skip vector, CABAC I_PCM at QP 0, and the two CBR cases
-    (these two run on the model in `make test-model-rate`). The top-level
+    half-sample skip vector, CABAC I_PCM at QP 0, and the two CBR cases of
+    scene changes (these two run on the model in `make test-model-rate`; the
+    design runs CBR on the pan in `make test-top-rate`). The top-level
     harness runs one seed per case.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
@@ -282,4 +290,7 @@ Each line gives an open point and its reason.
     bits, by the first bit of each engine start, which is never written, and
     by the three bits that end a flush. The entropy coder must derive
     `bits(k)` another way before rate control other than fixed QP runs under
-    CABAC.
+    CABAC. CBR and VBR run at the top level under CAVLC only.
+18. An aborted frame is counted by rate control when the abort comes after
+    the frame's access unit size has reached it, and the model is not run on
+    such a case. No top-level case aborts a CBR or VBR frame.
