@@ -348,6 +348,15 @@ module pav_rc_tb
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     pav_rc_ref_reset();
+
+    // No work after reset, so the unit clock stops at once
+    @(negedge clk);
+    idle_edges = 0;
+    repeat (20) @(negedge clk);
+    if (idle_edges != 0) begin
+      $display("ERROR unit clock ran %0d times after reset without work", idle_edges);
+      errors++;
+    end
     new_config(1'b1);
     idr = 1'b1;
     for (int picture = 0; picture < PICTURES; picture++) begin

@@ -167,6 +167,17 @@ void add_rate_cases(std::vector<StreamCase>& cases) {
   StreamCase column = make_case("refresh_vbr_pan_320x240", "rate", refresh);
   column.needs.refresh = true;
   cases.push_back(column);
+
+  // Four jobs queued ahead, each change due at its own frame
+  std::vector<JobSpec> changes = with_rate(sequence_jobs("pan_320x240", 6), rc_mode(1, 10), 170000, 340000);
+  changes[2].rc_mode    = rc_mode(2, 10, 4);
+  changes[3].rc_bitrate = 120000;
+  changes[3].gop        = kGopRefreshEnable;
+  changes[4].qp         = qp(28, 30, 20, 36);
+  changes[5].rc_mode    = rc_mode(0, 10);
+  StreamCase queued = make_case("rate_change_queued", "rate", changes);
+  queued.jobs_ahead = 4;
+  cases.push_back(queued);
 }
 
 }  // namespace
@@ -544,30 +555,36 @@ std::vector<std::string> vector_range_errors(const pav_model::FrameResult& frame
 namespace {
 
 // CPB bounds of the leaky bucket of the encoder specification, section 9.4,
-// from the access unit sizes with their filler, the one-second windows, the
-// filler and the refresh column
+// from the access unit sizes with their filler, the one-second windows at the
+// first job's rate, the filler and the refresh column
 std::vector<std::string> rate_errors(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
                                      const std::vector<JobSpec>& jobs) {
   std::vector<std::string> errors;
   if (jobs.empty() || frames.empty()) return errors;
-  const unsigned mode      = jobs[0].rc_mode & 3u;
-  const int64_t  rate      = (jobs[0].rc_mode >> 8) & 0xFFu;
-  const int64_t  bitrate   = jobs[0].rc_bitrate;
-  const int64_t  cpb_size  = jobs[0].rc_cpb_size;
-  const size_t   count     = std::min(frames.size(), jobs.size());
-  bool           filler    = false;
-  int64_t        level     = 0;
+  const int64_t rate    = (jobs[0].rc_mode >> 8) & 0xFFu;
+  const int64_t bitrate = jobs[0].rc_bitrate;
+  const size_t  count   = std::min(frames.size(), jobs.size());
+  bool          filler  = false;
+  int64_t       level   = 0;
   std::vector<int64_t> sizes;
   for (size_t index = 0; index < count; ++index) {
-    const int64_t size = 8 * int64_t(frames[index].bytes.size());
+    const JobSpec& job  = jobs[index];
+    const unsigned mode = job.rc_mode & 3u;
+    const int64_t  size = 8 * int64_t(frames[index].bytes.size());
     filler |= frames[index].filler_bytes > 0;
     sizes.push_back(size);
+    // The buffer starts empty again with a new rate configuration
+    if (index > 0 && (job.rc_mode != jobs[index - 1].rc_mode || job.rc_bitrate != jobs[index - 1].rc_bitrate ||
+                      job.rc_cpb_size != jobs[index - 1].rc_cpb_size)) {
+      level = 0;
+    }
     if (mode != 1 && mode != 2) continue;
-    level += rate * size - bitrate;
+    const int64_t job_rate = (job.rc_mode >> 8) & 0xFFu;
+    level += job_rate * size - int64_t(job.rc_bitrate);
     if (mode == 2) level = std::max<int64_t>(0, level);
     if (level < 0) {
       errors.push_back("picture " + std::to_string(index) + " overflows the CPB");
-    } else if (level > rate * cpb_size) {
+    } else if (level > job_rate * int64_t(job.rc_cpb_size)) {
       errors.push_back("picture " + std::to_string(index) + " underflows the CPB");
     }
   }
