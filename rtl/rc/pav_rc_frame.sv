@@ -653,6 +653,9 @@ module pav_rc_frame
     if (state == F_CAP && mul_done) begin
       capped <= TARGET_W'(mul_product);
     end
+    if (state == F_CHECK) begin
+      raise <= '0;
+    end
     if (state == F_TARGET) begin
       target     <= target_next;
       raise_room <= ROOM_W'(target_next);
