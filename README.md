@@ -272,7 +272,10 @@ Each line gives an open point and its reason.
     survives `make test-ec-cabac`: it makes the CABAC coder's leading-zero
     loop read one bit past the end of the range, which Verilator reads as
     0, so only a four-state run could show it. It is listed in
-    `dv/mutants/known.tsv` as well.
+    `dv/mutants/known.tsv` as well. M59 and M65 survive `make test-rc`. Each
+    sends a value through a branch that assigns the same value (a QP equal to
+    QP_MAX, a shortfall of 0), so both look equivalent by reading, but no
+    proof has been run. They are listed in `dv/mutants/known.tsv`.
 14. The top-level cases of section 3.6 of the test plan are not written: the
     colour change at equal luma and the one-sample stripes under a
     half-sample skip vector, CABAC I_PCM at QP 0, and the two CBR cases of
