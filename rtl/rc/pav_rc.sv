@@ -37,12 +37,12 @@ module pav_rc
   // Frame model
   // ---------------------------------------------------------------------------
 
-  logic                  rate_on;
-  logic [  TARGET_W-1:0] mb_target;
-  logic [ PRODUCT_W-1:0] target_total;
+  logic                    rate_on;
+  logic [    TARGET_W-1:0] mb_target;
+  logic [   PRODUCT_W-1:0] target_total;
   logic [RATE_TOTAL_W-1:0] rate_total;
-  logic                  prepared;
-  logic [COUNT_MB_W-1:0] mb_count;
+  logic                    prepared;
+  logic [  COUNT_MB_W-1:0] mb_count;
 
   assign mb_count = COUNT_MB_W'(frame.cfg.width_mbs * frame.cfg.height_mbs);
 

@@ -7,36 +7,36 @@ module pav_rc_chk
   import pav_pkg::*;
   import pav_rc_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
+    input logic                           clk,
+    input logic                           rst_n,
     // Job control
-    input logic                    frame_qp_req,
-    input logic                    frame_qp_valid,
-    input logic                    frame_start,
-    input logic                    frame_abort,
-    input logic                    frame_idle,
+    input logic                           frame_qp_req,
+    input logic                           frame_qp_valid,
+    input logic                           frame_start,
+    input logic                           frame_abort,
+    input logic                           frame_idle,
     // verilator lint_off UNUSEDSIGNAL
-    input frame_cfg_t              cfg,
+    input frame_cfg_t                     cfg,
     // verilator lint_on UNUSEDSIGNAL
     // Entropy coder
-    input logic                    frame_bits_valid,
-    input logic                    filler_valid,
-    input logic [BYTE_COUNT_W-1:0] filler_bytes,
-    input logic                    bits_push,
-    input logic                    bits_full,
+    input logic                           frame_bits_valid,
+    input logic                           filler_valid,
+    input logic        [BYTE_COUNT_W-1:0] filler_bytes,
+    input logic                           bits_push,
+    input logic                           bits_full,
     // S1
-    input logic                    mb_qp_req,
-    input logic                    mb_qp_valid,
-    input logic [        QP_W-1:0] mb_qp,
-    input logic                    mb_force_intra,
-    input logic                    rate_on,
+    input logic                           mb_qp_req,
+    input logic                           mb_qp_valid,
+    input logic        [        QP_W-1:0] mb_qp,
+    input logic                           mb_force_intra,
+    input logic                           rate_on,
     // Frame model
-    input logic signed [BUFFER_W-1:0] level,
-    input logic [         3:0] raise,
-    input logic                    raise_answer,
-    input logic                    filler_capped,
-    input logic                    window_capped,
-    input logic                    skip_held
+    input logic signed [    BUFFER_W-1:0] level,
+    input logic        [             3:0] raise,
+    input logic                           raise_answer,
+    input logic                           filler_capped,
+    input logic                           window_capped,
+    input logic                           skip_held
 );
 
   default clocking cb @(posedge clk);
@@ -144,29 +144,28 @@ module pav_rc_chk
 endmodule
 
 bind pav_rc pav_rc_chk u_pav_rc_chk (
-    .clk             (clk_unit),
-    .rst_n           (rst_n),
-    .frame_qp_req    (rc.frame_qp_req),
-    .frame_qp_valid  (rc.frame_qp_valid),
-    .frame_start     (frame.frame_start),
-    .frame_abort     (frame.abort),
-    .frame_idle      (u_frame.state == u_frame.F_IDLE),
-    .cfg             (frame.cfg),
+    .clk(clk_unit),
+    .rst_n(rst_n),
+    .frame_qp_req(rc.frame_qp_req),
+    .frame_qp_valid(rc.frame_qp_valid),
+    .frame_start(frame.frame_start),
+    .frame_abort(frame.abort),
+    .frame_idle(u_frame.state == u_frame.F_IDLE),
+    .cfg(frame.cfg),
     .frame_bits_valid(rc.frame_bits_valid),
-    .filler_valid    (rc.filler_valid),
-    .filler_bytes    (rc.filler_bytes),
-    .bits_push       (u_mb.u_bits.push),
-    .bits_full       (u_mb.bits_full),
-    .mb_qp_req       (rc.mb_qp_req),
-    .mb_qp_valid     (rc.mb_qp_valid),
-    .mb_qp           (rc.mb_qp),
-    .mb_force_intra  (rc.mb_force_intra),
-    .rate_on         (rate_on),
-    .level           (u_frame.level),
-    .raise           (u_frame.raise),
-    .raise_answer    (u_frame.state == u_frame.F_ANSWER),
-    .filler_capped   (u_frame.state == u_frame.F_FILLER &&
-                      u_frame.filler_next < u_frame.filler_raw),
+    .filler_valid(rc.filler_valid),
+    .filler_bytes(rc.filler_bytes),
+    .bits_push(u_mb.u_bits.push),
+    .bits_full(u_mb.bits_full),
+    .mb_qp_req(rc.mb_qp_req),
+    .mb_qp_valid(rc.mb_qp_valid),
+    .mb_qp(rc.mb_qp),
+    .mb_force_intra(rc.mb_force_intra),
+    .rate_on(rate_on),
+    .level(u_frame.level),
+    .raise(u_frame.raise),
+    .raise_answer(u_frame.state == u_frame.F_ANSWER),
+    .filler_capped(u_frame.state == u_frame.F_FILLER && u_frame.filler_next < u_frame.filler_raw),
     .window_capped   (u_frame.state == u_frame.F_TARGET && u_frame.window_on &&
                       u_frame.capped < u_frame.natural),
     .skip_held       (u_frame.state == u_frame.F_STEP && u_frame.mostly_skipped &&

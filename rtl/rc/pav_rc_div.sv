@@ -4,8 +4,8 @@
 // -----------------------------------------------------------------------------
 
 module pav_rc_div #(
-    parameter  int N_W = 33,
-    parameter  int D_W = 8,
+    parameter int N_W = 33,
+    parameter int D_W = 8,
     localparam int STEP_W = $clog2(N_W + 1)
 ) (
     input  logic           clk,

@@ -65,34 +65,34 @@ module pav_rc_frame
   localparam int ROOM_W = TARGET_W + 1;
   localparam int FILLER_W = BITS_W - 3;
 
-  frame_state_e state;
+  frame_state_e              state;
 
   // ---------------------------------------------------------------------------
   // Configuration of the last picture and of the current one
   // ---------------------------------------------------------------------------
 
-  logic                     last_valid;
-  rc_mode_e                 last_mode;
-  logic        [ FPS_W-1:0] last_fps;
-  logic        [       3:0] last_bound;
-  logic        [RATE_W-1:0] last_bitrate;
-  logic        [RATE_W-1:0] last_cpb;
+  logic                      last_valid;
+  rc_mode_e                  last_mode;
+  logic         [ FPS_W-1:0] last_fps;
+  logic         [       3:0] last_bound;
+  logic         [RATE_W-1:0] last_bitrate;
+  logic         [RATE_W-1:0] last_cpb;
 
-  frame_type_e              pic_type;
-  rc_mode_e                 pic_mode;
-  logic        [ FPS_W-1:0] pic_fps;
-  logic        [RATE_W-1:0] pic_bitrate;
-  logic        [RATE_W-1:0] pic_cpb;
-  logic        [  QP_W-1:0] pic_qp_i;
-  logic        [  QP_W-1:0] pic_qp_p;
-  logic        [  QP_W-1:0] pic_qp_min;
-  logic        [  QP_W-1:0] pic_qp_max;
-  logic        [       3:0] pic_bound;
-  logic                     config_changed;
-  logic                     pic_idr;
-  logic                     pic_cbr;
-  logic                     request;
-  logic                     request_held;
+  frame_type_e               pic_type;
+  rc_mode_e                  pic_mode;
+  logic         [ FPS_W-1:0] pic_fps;
+  logic         [RATE_W-1:0] pic_bitrate;
+  logic         [RATE_W-1:0] pic_cpb;
+  logic         [  QP_W-1:0] pic_qp_i;
+  logic         [  QP_W-1:0] pic_qp_p;
+  logic         [  QP_W-1:0] pic_qp_min;
+  logic         [  QP_W-1:0] pic_qp_max;
+  logic         [       3:0] pic_bound;
+  logic                      config_changed;
+  logic                      pic_idr;
+  logic                      pic_cbr;
+  logic                      request;
+  logic                      request_held;
 
   assign config_changed = !last_valid || (pic_mode != last_mode) || (pic_fps != last_fps) ||
       (pic_bound != last_bound) || (pic_bitrate != last_bitrate) || (pic_cpb != last_cpb);
@@ -232,15 +232,16 @@ module pav_rc_frame
   // Target
   // ---------------------------------------------------------------------------
 
-  logic signed [WIDE_W-1:0] bitrate_wide;
-  logic signed [WIDE_W-1:0] error_next;
-  logic signed [WIDE_W-1:0] error;
-  logic signed [WIDE_W-1:0] error_limit;
-  logic signed [WIDE_W-1:0] error_held;
-  logic signed [WIDE_W-1:0] vbr_target;
-  logic signed [WIDE_W-1:0] vbr_low;
-  logic signed [WIDE_W-1:0] vbr_high;
-  logic signed [WIDE_W-1:0] window_room;
+  logic signed [  WIDE_W-1:0] bitrate_wide;
+  logic signed [  WIDE_W-1:0] error_next;
+  logic signed [  WIDE_W-1:0] error;
+  logic signed [  WIDE_W-1:0] error_limit;
+  logic signed [  WIDE_W-1:0] error_held;
+  logic signed [  WIDE_W-1:0] vbr_target;
+  logic signed [  WIDE_W-1:0] vbr_low;
+  logic signed [  WIDE_W-1:0] vbr_high;
+  logic signed [  WIDE_W-1:0] window_top;
+  logic signed [  WIDE_W-1:0] window_room;
   logic        [TARGET_W-1:0] natural;
   logic        [TARGET_W-1:0] floor_target;
   logic        [TARGET_W-1:0] target_next;
@@ -249,13 +250,13 @@ module pav_rc_frame
 
   // The product is F B in this state
   assign bitrate_wide = $signed(WIDE_W'(pic_bitrate));
-  assign error_next   = ($signed(WIDE_W'(level)) - $signed(WIDE_W'(mul_product >> 1))) >>> 3;
-  assign error_limit  = $signed(WIDE_W'(pic_bitrate >> 6));
+  assign error_next = ($signed(WIDE_W'(level)) - $signed(WIDE_W'(mul_product >> 1))) >>> 3;
+  assign error_limit = $signed(WIDE_W'(pic_bitrate >> 6));
   assign floor_target = TARGET_W'(pic_bitrate >> 2);
-  assign vbr_low      = $signed(WIDE_W'(pic_bitrate >> 2));
-  assign vbr_high     = $signed(WIDE_W'({pic_bitrate, 1'b0}));
-  assign window_room  = bitrate_wide + $signed(WIDE_W'(pic_bitrate >> 5)) -
-      $signed(WIDE_W'(history_sum));
+  assign vbr_low = $signed(WIDE_W'(pic_bitrate >> 2));
+  assign vbr_high = $signed(WIDE_W'({pic_bitrate, 1'b0}));
+  assign window_top = bitrate_wide + $signed(WIDE_W'(pic_bitrate >> 5));
+  assign window_room = window_top - $signed(WIDE_W'(history_sum));
 
   always_comb begin
     if (error > error_limit) begin
@@ -291,10 +292,10 @@ module pav_rc_frame
   // Frame QP
   // ---------------------------------------------------------------------------
 
-  logic        [     ROOM_W-1:0] raise_room;
-  logic        [            3:0] raise;
-  logic signed [         QP_W+2:0] idr_qp;
-  logic        [         QP_W-1:0] answer_qp;
+  logic        [ROOM_W-1:0] raise_room;
+  logic        [       3:0] raise;
+  logic signed [  QP_W+2:0] idr_qp;
+  logic        [  QP_W-1:0] answer_qp;
 
   assign idr_qp = $signed({3'b000, qp_state}) - (QP_W + 3)'(2) + (QP_W + 3)'(6 * raise);
 
@@ -318,24 +319,29 @@ module pav_rc_frame
 
   localparam int SHORT_W = HISTORY_SUM_W + 2;
 
-  logic signed [  WIDE_W-1:0] credit;
-  logic signed [  WIDE_W-1:0] room;
-  logic signed [ SHORT_W-1:0] level_short;
-  logic signed [ SHORT_W-1:0] window_short;
-  logic signed [ SHORT_W-1:0] shortfall;
-  logic        [ SHORT_W-1:0] rounded;
-  logic        [FILLER_W-1:0] filler_raw;
-  logic        [FILLER_W-1:0] filler_wanted;
-  logic        [ DIV_N_W-1:0] filler_cap;
-  logic        [  BITS_W-1:0] filler_next;
-  logic                       credit_divided;
-  logic                       room_divided;
+  logic signed [   WIDE_W-1:0] credit;
+  logic signed [   WIDE_W-1:0] room;
+  logic signed [  SHORT_W-1:0] level_short;
+  logic signed [  SHORT_W-1:0] window_short;
+  logic signed [  SHORT_W-1:0] shortfall;
+  logic        [  SHORT_W-1:0] rounded;
+  logic        [ FILLER_W-1:0] filler_raw;
+  logic        [ FILLER_W-1:0] filler_wanted;
+  logic        [  DIV_N_W-1:0] filler_cap;
+  logic        [   BITS_W-1:0] filler_next;
+  logic                        credit_divided;
+  logic                        room_divided;
   logic        [PRODUCT_W-1:0] size_product;
 
   // Bits still owed to the decoder buffer, and the room left in it
   assign credit = bitrate_wide - $signed(WIDE_W'(level));
-  assign room   = $signed(WIDE_W'(cpb_scaled)) - $signed(WIDE_W'(level)) + bitrate_wide -
-      $signed(WIDE_W'(size_product));
+  assign room = $signed(
+      WIDE_W'(cpb_scaled)
+  ) - $signed(
+      WIDE_W'(level)
+  ) + bitrate_wide - $signed(
+      WIDE_W'(size_product)
+  );
 
   always_comb begin
     if (state == F_ROOM) begin
@@ -345,10 +351,20 @@ module pav_rc_frame
     end
   end
 
-  assign level_short  = credit_divided ?
-      $signed(SHORT_W'(div_quotient)) - $signed(SHORT_W'(size)) : '0;
-  assign window_short = $signed(SHORT_W'(pic_bitrate)) - $signed(SHORT_W'(pic_bitrate >> 5)) -
-      $signed(SHORT_W'(history_sum)) - $signed(SHORT_W'(size));
+  assign level_short = credit_divided ? $signed(
+      SHORT_W'(div_quotient)
+  ) - $signed(
+      SHORT_W'(size)
+  ) : '0;
+  assign window_short = $signed(
+      SHORT_W'(pic_bitrate)
+  ) - $signed(
+      SHORT_W'(pic_bitrate >> 5)
+  ) - $signed(
+      SHORT_W'(history_sum)
+  ) - $signed(
+      SHORT_W'(size)
+  );
 
   always_comb begin
     shortfall = (level_short > 0) ? level_short : '0;
@@ -382,18 +398,18 @@ module pav_rc_frame
   localparam int X_W = PRODUCT_W + 6;
 
   // X against 102, 81, 72, 40, 51 and 57 times the target, from five multiples
-  logic [       X_W-1:0] scaled;
+  logic [     X_W-1:0] scaled;
   logic [TARGET_W+5:0] target_51;
   logic [TARGET_W+6:0] target_81;
   logic [TARGET_W+5:0] target_57;
   logic [TARGET_W+3:0] target_9;
   logic [TARGET_W+2:0] target_5;
-  logic [       X_W-1:0] limit_up3;
-  logic [       X_W-1:0] limit_up2;
-  logic [       X_W-1:0] limit_up1;
-  logic [       X_W-1:0] limit_down3;
-  logic [       X_W-1:0] limit_down2;
-  logic [       X_W-1:0] limit_down1;
+  logic [     X_W-1:0] limit_up3;
+  logic [     X_W-1:0] limit_up2;
+  logic [     X_W-1:0] limit_up1;
+  logic [     X_W-1:0] limit_down3;
+  logic [     X_W-1:0] limit_down2;
+  logic [     X_W-1:0] limit_down1;
 
   assign scaled      = {size_product, 6'b000000};
   assign limit_up3   = X_W'({target_51, 1'b0});
@@ -403,10 +419,10 @@ module pav_rc_frame
   assign limit_down2 = X_W'(target_51);
   assign limit_down1 = X_W'(target_57);
 
-  logic        [ COUNT_MB_W-1:0] skip_count;
-  logic                          mostly_skipped;
-  logic signed [         QP_W+2:0] stepped;
-  logic signed [            2:0] step;
+  logic        [COUNT_MB_W-1:0] skip_count;
+  logic                         mostly_skipped;
+  logic signed [      QP_W+2:0] stepped;
+  logic signed [           2:0] step;
 
   assign mostly_skipped = ({skip_count, 1'b0} > {1'b0, mb_count});
 
@@ -644,7 +660,7 @@ module pav_rc_frame
       error      <= error_next;
     end
     if (state == F_ERROR) begin
-      base    <= TARGET_W'(pic_idr ? (vbr_target <<< 2) : vbr_target);
+      base <= TARGET_W'(pic_idr ? (vbr_target <<< 2) : vbr_target);
       natural <= TARGET_W'(pic_idr ? ((bitrate_wide - error_held) <<< 2) : (bitrate_wide - error_held));
     end
     if (state == F_BASE) begin
@@ -676,7 +692,7 @@ module pav_rc_frame
 
   always_ff @(posedge clk) begin
     if (state == F_IDLE && bits_valid) begin
-      size       <= bits;
+      size         <= bits;
       skip_count   <= skipped;
       filler_count <= '0;
     end

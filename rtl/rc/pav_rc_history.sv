@@ -24,12 +24,12 @@ module pav_rc_history
     H_WRITE = 2'd2
   } history_state_e;
 
-  history_state_e              state;
-  logic           [ FPS_W-1:0] count;
-  logic [HISTORY_ADDR_W-1:0] write_addr;
-  logic                        evict;
-  logic           [BITS_W-1:0] value;
-  logic           [BITS_W-1:0] oldest;
+  history_state_e                      state;
+  logic           [         FPS_W-1:0] count;
+  logic           [HISTORY_ADDR_W-1:0] write_addr;
+  logic                                evict;
+  logic           [        BITS_W-1:0] value;
+  logic           [        BITS_W-1:0] oldest;
 
   assign full = (count == limit);
 

@@ -7,41 +7,41 @@ module pav_rc_mb
   import pav_pkg::*;
   import pav_rc_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 frame_start,
-    input  logic                 abort_frame,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          frame_start,
+    input  logic                          abort_frame,
     // verilator lint_off UNUSEDSIGNAL
-    input  frame_cfg_t           cfg,
+    input  frame_cfg_t                    cfg,
     // verilator lint_on UNUSEDSIGNAL
     // Picture values of the frame model
-    input  logic                 rate_on,
-    input  logic [ TARGET_W-1:0] mb_target,
-    input  logic [PRODUCT_W-1:0] target_total,
-    input  logic [RATE_TOTAL_W-1:0] rate_total,
-    input  logic                 prepared,
+    input  logic                          rate_on,
+    input  logic       [    TARGET_W-1:0] mb_target,
+    input  logic       [   PRODUCT_W-1:0] target_total,
+    input  logic       [RATE_TOTAL_W-1:0] rate_total,
+    input  logic                          prepared,
     // Bits after each macroblock
-    input  logic                 bits_valid,
-    input  logic [   BITS_W-1:0] bits,
+    input  logic                          bits_valid,
+    input  logic       [      BITS_W-1:0] bits,
     // Request of S1
-    input  logic                 qp_req,
+    input  logic                          qp_req,
     // verilator lint_off UNUSEDSIGNAL
-    input  mb_pos_t              qp_pos,
+    input  mb_pos_t                       qp_pos,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                 qp_valid,
-    output logic [     QP_W-1:0] qp,
-    output logic                 force_intra,
-    output logic                 forced,
-    output logic                 busy
+    output logic                          qp_valid,
+    output logic       [        QP_W-1:0] qp,
+    output logic                          force_intra,
+    output logic                          forced,
+    output logic                          busy
 );
 
   typedef enum logic [2:0] {
-    M_IDLE     = 3'd0,
-    M_WAIT     = 3'd1,
-    M_PRODUCT  = 3'd2,
-    M_SUM      = 3'd3,
-    M_DEVIATE  = 3'd4,
-    M_CLIP     = 3'd5
+    M_IDLE    = 3'd0,
+    M_WAIT    = 3'd1,
+    M_PRODUCT = 3'd2,
+    M_SUM     = 3'd3,
+    M_DEVIATE = 3'd4,
+    M_CLIP    = 3'd5
   } mb_state_e;
 
   localparam int HALF_W = 12;
@@ -50,18 +50,18 @@ module pav_rc_mb
   localparam int DEV_W = PRODUCT_W + 11;
   localparam int BITS_DEPTH = MB_DELAY;
 
-  mb_state_e state;
+  mb_state_e              state;
 
   // ---------------------------------------------------------------------------
   // Bits of the macroblocks D ahead
   // ---------------------------------------------------------------------------
 
-  logic              bits_pop;
-  logic [BITS_W-1:0] bits_head;
-  logic              bits_empty;
+  logic                   bits_pop;
+  logic      [BITS_W-1:0] bits_head;
+  logic                   bits_empty;
   // verilator lint_off UNUSEDSIGNAL
-  logic              bits_full;
-  logic [       3:0] bits_count;
+  logic                   bits_full;
+  logic      [       3:0] bits_count;
   // verilator lint_on UNUSEDSIGNAL
 
   pav_fifo #(
@@ -95,7 +95,7 @@ module pav_rc_mb
       if (cfg.frame_type != FRAME_P) begin
         column_next <= '0;
       end else begin
-        column      <= column_next;
+        column <= column_next;
         column_next <= ((MB_X_W + 1)'(column_next) + 1'b1 == cfg.width_mbs) ? '0 :
             column_next + 1'b1;
       end
@@ -109,8 +109,10 @@ module pav_rc_mb
   logic [    MB_X_W-1:0] pos_x;
   logic [MB_INDEX_W-1:0] pos_index;
   logic                  delayed;
+  logic                  in_column;
 
-  assign delayed = (pos_index >= MB_INDEX_W'(MB_DELAY));
+  assign delayed   = (pos_index >= MB_INDEX_W'(MB_DELAY));
+  assign in_column = (pos_x == column);
 
   always_ff @(posedge clk) begin
     if (state == M_IDLE && qp_req) begin
@@ -151,20 +153,20 @@ module pav_rc_mb
   // Deviation from the picture target
   // ---------------------------------------------------------------------------
 
-  logic        [ PARTIAL_W-1:0] partial_low;
+  logic        [    PARTIAL_W-1:0] partial_low;
   logic        [BITS_W+HIGH_W-1:0] partial_high;
-  logic        [ PRODUCT_W-1:0] spent_total;
-  logic        [ PRODUCT_W-1:0] target_spent;
-  logic signed [     DEV_W-1:0] deviation;
-  logic signed [     DEV_W-1:0] scale;
+  logic        [    PRODUCT_W-1:0] spent_total;
+  logic        [    PRODUCT_W-1:0] target_spent;
+  logic signed [        DEV_W-1:0] deviation;
+  logic signed [        DEV_W-1:0] scale;
 
   assign scale = $signed(DEV_W'(target_total));
-  logic signed [           2:0] delta;
+  logic signed [2:0] delta;
 
   // F times N in two parts
   always_ff @(posedge clk) begin
     if (bits_pop) begin
-      partial_low  <= PARTIAL_W'(bits_head) * PARTIAL_W'(rate_total[HALF_W-1:0]);
+      partial_low <= PARTIAL_W'(bits_head) * PARTIAL_W'(rate_total[HALF_W-1:0]);
       partial_high <= (BITS_W + HIGH_W)'(bits_head) *
           (BITS_W + HIGH_W)'(rate_total[RATE_TOTAL_W-1:HALF_W]);
     end
@@ -235,8 +237,7 @@ module pav_rc_mb
       end else begin
         qp <= QP_W'(raised);
       end
-      force_intra <= (cfg.frame_type == FRAME_P) && cfg.coding.refresh_enable &&
-          (pos_x == column);
+      force_intra <= (cfg.frame_type == FRAME_P) && cfg.coding.refresh_enable && in_column;
       forced <= 1'b0;
     end
   end

@@ -4,8 +4,8 @@
 // -----------------------------------------------------------------------------
 
 module pav_rc_mul #(
-    parameter  int A_W = 36,
-    parameter  int B_W = 15,
+    parameter int A_W = 36,
+    parameter int B_W = 15,
     localparam int P_W = A_W + B_W,
     localparam int STEP_W = $clog2(B_W + 1)
 ) (
