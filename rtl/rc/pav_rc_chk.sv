@@ -85,6 +85,10 @@ module pav_rc_chk
   a_frame_start_idle :
   assert property (frame_start |-> frame_idle);
 
+  // The frame model takes the access unit size only while idle
+  a_bits_idle :
+  assert property (frame_bits_valid |-> frame_idle);
+
   a_bits_room :
   assert property (bits_push |-> !bits_full);
 
