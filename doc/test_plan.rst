@@ -44,13 +44,24 @@ test-fme       every candidate cost of every partition against the testbench's
                S2 predictor from the top neighbours, candidates out of range,
                windows far off the picture, early-skip and forced intra
                entries, stalled ports, both ranges
-test-intra     16x16 and chroma modes at every picture edge
-test-md        decisions, skip service, skip and I_PCM re-decision, both ranges
+test-intra     16x16, chroma and 4x4 modes at every picture edge, all nine 4x4
+               modes, the three predicted-mode cases, missing top-right
+               blocks inside the macroblock and at the right picture edge,
+               QP 0 to 51 under CAVLC and CABAC, top-row modes of I_NxN and
+               other macroblocks, chroma rows after the last 4x4 block, reset
+               between pictures, the stage budget at 1 to 2 cycles of port
+               latency
+test-md        decisions with I_NxN against I_16x16 and the inter types in I and
+               P pictures, ties, intra 4x4 modes in the decision, skip service,
+               skip and I_PCM re-decision, both ranges
 test-mc        every quarter and eighth position, far-off vectors, both ranges
-test-tq        every QP, intra and inter, chroma offsets, level clip, CAVLC
-               length against the model kernels with neighbour counts and
-               skip runs, length 0 at the skip vector, I_PCM re-coding also
-               at QP 0
+test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
+               level clip, CAVLC length against the model kernels with
+               neighbour counts, skip runs and prediction modes, length 0 at
+               the skip vector, I_PCM re-coding also at QP 0, the intra 4x4
+               closed loop in all nine modes at every picture edge with and
+               without top-right samples, prediction-mode syntax with final
+               neighbours, top-row modes port
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
                emulation prevention
@@ -79,6 +90,14 @@ test-rc        rate control through its interfaces against the arithmetic of
                clock stopped while idle
 test-top       register map, push rules, queues, interrupt, resets, races
 ============== =================================================================
+
+The intra search testbench fails when one of the nine 4x4 modes, one of the
+predicted-mode cases (mode equal to, below or above predIntra4x4PredMode) or
+one of the seven availability cases of the 4x4 blocks does not occur in the
+expected results. The same cases are cover points of the bound checker.
+The transform testbench fails when an intra 4x4 mode never occurs, when modes
+3 and 7 do not occur both with and without top-right samples, or when a coded
+mode never equals or never differs from its predicted mode.
 
 ``make test-model-ffmpeg-cabac`` decodes the model's CABAC streams (I and P
 at QP 0, 26 and 51, I_PCM inside a slice, P_Skip runs, escape codes,
@@ -110,19 +129,24 @@ follows:
 * ffmpeg decodes each run of frames from an IDR picture to the next abort,
   reset or size change with no message, and every decoded picture equals the
   model's and the design's reconstruction, cropped, byte for byte;
-* the harness parses every run down to its coded vectors with a CAVLC parser
-  of its own, and no vector leaves the range of the build (±SEARCH_RANGE_X by
-  ±32 samples). Where the bytes equal the model's, the parsed types and
-  vectors must equal the model's records, which checks the parser;
+* the harness parses every run down to its coded vectors and intra 4x4 modes
+  with a CAVLC parser of its own, and no vector leaves the range of the build
+  (±SEARCH_RANGE_X by ±32 samples). Where the bytes equal the model's, the
+  parsed types, vectors and intra 4x4 modes must equal the model's records,
+  which checks the parser;
 * no AXI burst leaves the buffers the case allocated;
 * the stimulus reaches the corner the case is named for, measured on the
   model's records (an I_PCM macroblock, blocks predicted from wholly outside
-  each picture edge, an early-skip macroblock followed by an intra one).
+  each picture edge, an early-skip macroblock followed by an intra one);
+* the parse of the design's own stream hits every intra 4x4 cover point that
+  the case needs (section 3.4).
 
-The model runs with the full form of the fractional search and without the
-intra 4x4 search, which is what the design builds today. Both options are set
-in ``dv/top/pav_top_build.h`` only. ``make test-top-cases-model`` runs every
-case on the model alone, with the model's bytes in place of the design's.
+The model runs with the full form of the fractional search and with the intra
+4x4 search, which is what the design builds. Both options are set in
+``dv/top/pav_top_build.h`` only. ``model_match`` of ``make test-top-encode``
+fails when no macroblock of the model's frames is I_NxN. ``make
+test-top-cases-model`` runs every case on the model alone, with the model's
+bytes in place of the design's.
 
 3.2 Sequences
 -------------
@@ -156,6 +180,10 @@ rotate_640x360       NumPy camera, seed 7                       5      (2.3, -1.
 edges_352x288        NumPy edge shifts, seed 11                 5      (±40, ±24), whole samples
 skipintra_320x192    NumPy static texture, seed 17              3      see the case below
 noise_64x48          NumPy uniform noise, seed 13               2      none
+directions_208x96    NumPy directional textures, seed 21        3      (2, 1), whole samples, and
+                                                                       new macroblocks
+text_184x58          NumPy glyphs, seed 23                      2      scroll by 4 rows, and
+                                                                       retyped glyphs
 pan_320x240          NumPy camera, seed 19                      60     (1.35, -0.55), 0.12 degree
 ==================== ========================================== ====== ==========================
 
@@ -173,10 +201,11 @@ test-top-encode``, default and 64-bit bus builds): stream headers, an early
 read and write error, a ring stall, a decode by ffmpeg and two short model
 comparisons (80x56 at QP 26 and 28, 120x64 at QP 30). The sequence cases are
 in the groups ``stream`` (``make test-top-stream-group``), ``corner`` (``make
-test-top-corner-group``) and ``robust`` (``make test-top-robust-group``).
+test-top-corner-group``), ``robust`` (``make test-top-robust-group``) and
+``intra4`` (``make test-top-intra4-group``, section 3.4).
 In the table below the cases named seq form the group stream,
 qp0_mandelbrot to far_off_edges form corner, and the rest form robust. ``make
-test-top-streams`` runs all three. Unless stated, the memory answers reads in 0 to
+test-top-streams`` runs all four groups. Unless stated, the memory answers reads in 0 to
 20 cycles with 10% back-pressure on every channel, and two jobs are queued
 ahead. The cases are listed in the following table.
 
@@ -226,7 +255,118 @@ picture does not change. The left macroblock is a skip candidate, and the
 replaced one is predicted best by intra 16x16 horizontal prediction from the
 left neighbour's source samples, which the source buffer must still hold.
 
-3.4 Measurements
+3.4 Intra 4x4 cases
+-------------------
+
+The cases of the group ``intra4`` code I and P pictures whose content is
+predicted best by intra 4x4 prediction, and check them as in section 3.1
+(bit-exact stream and reconstruction, ffmpeg decode, parser against the
+model). They use the two sequences described below.
+
+directions_208x96 is 13 macroblocks wide, which is not a multiple of 32
+samples. Its first frame is divided into regions of 2x2 macroblocks. Each
+region holds one of nine kinds of content, laid out so that the directions
+that need the top samples meet the left picture edge and the last column,
+and those that need only the left samples meet the top edge. Six kinds are a
+fine one-dimensional texture ``f(a * x + b * y)`` of random smoothed values
+with an amplitude of ±70, which only one 4x4 mode predicts well. The other
+three are vertical stripes beside horizontal stripes in every macroblock,
+glyphs, and a smooth ramp that intra 16x16 codes best. The kinds are listed
+in the following table.
+
+==== =============================== ===============================
+Kind Content                         Mode it favours
+==== =============================== ===============================
+0    stripes, left half vertical,    vertical (0), horizontal (1)
+     right half horizontal
+1    glyphs                          vertical, horizontal, DC (2)
+2    ramp with noise of 0.7          intra 16x16 (a non-I_NxN
+                                     neighbour)
+3    ``f(x + y)``                    diagonal down-left (3)
+4    ``f(x - y)``                    diagonal down-right (4)
+5    ``f(2x - y)``                   vertical-right (5)
+6    ``f(2y - x)``                   horizontal-down (6)
+7    ``f(2x + y)``                   vertical-left (7)
+8    ``f(x + 2y)``                   horizontal-up (8)
+==== =============================== ===============================
+
+The regions of the three region rows are of the kinds 8 0 3 4 5 6 7, 3 1 2 8
+0 1 3 and 7 4 5 6 2 8 7. Frame n is the first frame moved by n times (2, 1)
+samples with the edges repeated, and every fifth macroblock on a diagonal
+gets new content of kind 0 or of one of the six textures, chosen at random,
+which the reference does not hold. These macroblocks are coded as I_NxN
+beside inter ones.
+
+text_184x58 has a width and a height that are not multiples of 16, so both
+edges are cropped. It holds dark glyphs on a light background, made of bars and
+diagonals on a grid of 5x7 cells of 2x2 samples, two samples apart. The
+second frame scrolls the page up by 4 rows, and bands 12 samples wide, every
+48 samples, are retyped with new glyphs.
+
+The cases are given in the following table. The memory timing is that of
+section 3.3. intra4_directions_208x96 is coded again at the three timings of
+timing_invariance and must give the same bytes and reconstruction each time,
+because the final modes of the row above reach the intra search through a
+line buffer.
+
+======================== =================== ====== =================================
+Case                     Sequence            Frames QP_I, QP_P
+======================== =================== ====== =================================
+intra4_directions_208x96 directions_208x96   3      24, 26
+intra4_directions_qp6    directions_208x96   2      6, 8 (large levels, level clip)
+intra4_text_184x58       text_184x58         2      26, 28
+======================== =================== ====== =================================
+
+The parser reads prev_intra4x4_pred_mode_flag and rem_intra4x4_pred_mode of
+every block and derives Intra4x4PredMode by clause 8.3.1.1 of the standard,
+from the modes it has already derived. A block whose neighbour A or B lies
+outside the picture is predicted as DC, and a neighbour that is not I_NxN
+counts as DC. A mode that needs samples outside the picture (clause 8.3.1.2)
+is a parse error. Where the bytes equal the model's, every parsed mode must
+equal the mode in the model's macroblock record, and where they differ the
+first differing mode is reported with its flag, remainder and predicted mode.
+
+The cover points are taken from the parse of the design's own stream. They
+are given in the following table, in which a block is named by
+luma4x4BlkIdx and the top-right samples are used by modes 3 and 7.
+
+========================= ==========================================================
+Cover point               Hit by a block of an I_NxN macroblock
+========================= ==========================================================
+mode_NAME                 coded with the mode NAME, one point for each of vertical,
+                          horizontal, dc, diagonal_down_left, diagonal_down_right,
+                          vertical_right, horizontal_down, vertical_left and
+                          horizontal_up
+predicted_flag            prev_intra4x4_pred_mode_flag is 1
+remainder_below           flag 0, rem_intra4x4_pred_mode below the predicted mode
+remainder_above           flag 0, rem_intra4x4_pred_mode at or above the predicted mode
+predicted_inside          A and B are blocks of the same macroblock
+predicted_left_macroblock A is in the left I_NxN macroblock, B is intra 4x4 too, and
+                          the predicted mode is the mode of A
+predicted_top_macroblock  B is in the I_NxN macroblock above, A is intra 4x4 too,
+                          and the predicted mode is the mode of B
+predicted_unavailable     A or B is outside the picture, so the prediction is DC
+predicted_other_intra     A and B are in the picture, one in an I_16x16 or I_PCM
+                          macroblock
+predicted_inter           A and B are in the picture, one in an inter macroblock
+top_right_block_N         block N coded with mode 3 or 7, one point for each of the
+                          blocks 3, 7, 11, 13 and 15, whose top-right samples are
+                          never available
+top_right_last_column     block 5 of a macroblock in the last column below the first
+                          row, coded with mode 3 or 7
+top_edge                  a block on the top picture edge, not the first block,
+                          coded with mode 1 or 8
+left_edge                 a block on the left picture edge, not the first block,
+                          coded with mode 0, 3 or 7
+========================= ==========================================================
+
+A cover point that a case needs and does not hit fails the case. The two
+directions cases need every point. intra4_text_184x58 needs every point
+except predicted_other_intra and top_right_last_column, because it has no
+smooth area and its last column holds 8 samples repeated.
+``make test-top-cases-model`` fails when a cover point is needed by no case.
+
+3.5 Measurements
 ----------------
 
 ``make test-top-measure`` runs the group ``measure``. Each case prints a line
@@ -253,7 +393,7 @@ into every instance of ``pav_clk_gate`` and reports its instance path and
 counts through DPI-C. Every gate is printed, and a unit without a gate fails
 the case.
 
-3.5 Known failures
+3.6 Known failures
 ------------------
 
 ``dv/top/known_failures.tsv`` lists the top-level cases that are expected to
@@ -261,7 +401,7 @@ fail, each with its reason. The harness reports a listed case that fails as
 KNOWN and does not fail the run, and reports a listed case that passes so
 that its line can be removed.
 
-3.6 Cases not yet written
+3.7 Cases not yet written
 -------------------------
 
 The following cases of the encoder specification have no top-level test yet.
@@ -279,9 +419,9 @@ The following cases of the encoder specification have no top-level test yet.
   one. The CPB never underflows (encoder specification, section 9.5).
 
 The two CBR cases run on the model in ``make test-model-rate``. The design
-runs CBR on the pan only (section 3.7).
+runs CBR on the pan only (section 3.8).
 
-3.7 Rate cases
+3.8 Rate cases
 --------------
 
 ``make test-top-rate`` runs the group ``rate`` on the design against the
@@ -299,6 +439,11 @@ cbr_pan_320x240          pan_320x240, 24 frames, CBR at 10 pictures per second, 
 refresh_vbr_pan_320x240  pan_320x240, 8 frames, VBR at the same rate with
                          GOP.REFRESH_ENABLE. The CPB does not underflow, and every
                          macroblock of the refresh column of each P picture is intra
+rate_change_queued       pan_320x240, 6 frames with four jobs queued ahead: CBR, then VBR
+                         with MB_QP_BOUND 4 from frame 2, 120 kbit/s and REFRESH_ENABLE
+                         from frame 3, QP_MIN 20 and QP_MAX 36 from frame 4, fixed QP at
+                         frame 5. The CPB check starts again with each new rate
+                         configuration
 ======================== ======================================================================
 
 The CPB check follows the leaky bucket of the encoder specification, section
@@ -365,6 +510,10 @@ Checker              Cover points
 ``pav_clk_gate_chk`` reset with the gate closed
 ``pav_intra_chk``    each picture edge class, each 16x16 mode, each chroma
                      mode
+``pav_intra4_chk``   each chosen 4x4 mode, chosen mode equal to, below and
+                     above its predicted mode, a block with no neighbours, with
+                     the top only, with the left only, with all four, and with
+                     the top but no top-right samples
 ``pav_ec_cabac_chk`` outstanding run over 64 bits, carry, run cut into
                      several pieces, command queue full, partial chunk
 ==================== =========================================================
