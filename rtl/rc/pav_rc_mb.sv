@@ -1,6 +1,6 @@
 // -----------------------------------------------------------------------------
 // pav_rc_mb.sv
-// Macroblock QP, refresh column and forced modes
+// Macroblock QP and the refresh column
 // -----------------------------------------------------------------------------
 
 module pav_rc_mb
@@ -238,6 +238,7 @@ module pav_rc_mb
         qp <= QP_W'(raised);
       end
       force_intra <= (cfg.frame_type == FRAME_P) && cfg.coding.refresh_enable && in_column;
+      // The frame bit limit is not built, so no macroblock is forced
       forced <= 1'b0;
     end
   end
