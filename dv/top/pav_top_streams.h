@@ -59,6 +59,8 @@ struct CaseNeeds {
   // RC_BITRATE, or -1 for no window check. The CPB is checked from the access
   // unit sizes whenever RC_MODE selects CBR or VBR.
   int  first_window = -1;
+  bool chroma_skip_rejected      = false;  // early skips coded with residual on Cb, on Cr and on both
+  bool half_sample_skip_rejected = false;  // early skip at a half-sample vector coded with residual
   // Intra 4x4 cover points that the parse of the case's own stream must hit
   std::vector<std::string> cover;
 };
@@ -132,6 +134,11 @@ std::vector<std::string> vector_range_errors(const pav_model::FrameResult& frame
 // The stimulus conditions a case needs, measured on the model's frames
 std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
                                      const std::vector<JobSpec>& jobs);
+
+// The skip rejections a case needs, measured by predicting every early-skip
+// macroblock at its final vector from the model's reference
+std::vector<std::string> unmet_skip_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
+                                          const std::vector<JobSpec>& jobs);
 
 pav_model::Picture to_model_picture(const Nv12& frame);
 

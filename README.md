@@ -76,7 +76,8 @@ router, the simulator and the equivalence checker are kept in `tools/`.
 The top-level tests of `make test` are `test-top` (registers, queues,
 interrupt, resets and races), `test-top-encode` (short encodes against the
 model at the default and the 64-bit bus build), `test-top-streams` (the
-sequence, corner, robustness and intra 4x4 cases of `doc/test_plan.rst`),
+sequence, corner, robustness and intra 4x4 cases of `doc/test_plan.rst`, the
+corner and robustness cases at a second seed),
 `test-top-cases-model` (the same cases on the model alone), `test-top-rate`
 (CBR and column refresh against the model, with the CPB and one-second window
 checks) and `test-top-measure` (the figures of the requirements). Their sequences are
@@ -126,9 +127,15 @@ NumPy sub-sample pans and rotations, QP 0 and 51, I_PCM fallback (also with a
 lowered limit), vectors far off every picture edge, ring wrap and ring-full
 stall, SLVERR on reads and writes in mid-frame and on the last writes of a
 frame, reset in mid-frame, configuration changes with jobs queued, equal
-streams at 0 and 60 cycles of read latency with back-pressure, and an
-early-skip macroblock followed by an intra one. The harness runs each case on
-one seed.
+streams at 0 and 60 cycles of read latency with back-pressure, an
+early-skip macroblock followed by an intra one, a colour change at equal luma
+and one-sample stripes under a half-sample skip vector. The two skip cases
+fail unless the model's early-skip macroblocks include rejections on Cb
+alone, Cr alone and both, and at a half-sample vector after an integer skip
+SAD that passed. The corner and robustness cases run at seeds 1 and 2, which
+differ in memory latency and back-pressure, initial state and the timing of
+register accesses and polls. `make test-top-seeds` runs any case at further
+seeds.
 
 Intra 4x4 macroblocks (I_NxN) are coded in I and P pictures. The intra
 search chooses the sixteen modes and `J_I4` in S2, mode decision weighs
@@ -293,12 +300,11 @@ Each line gives an open point and its reason.
     sends a value through a branch that assigns the same value (a QP equal to
     QP_MAX, a shortfall of 0), so both look equivalent by reading, but no
     proof has been run. They are listed in `dv/mutants/known.tsv`.
-14. The top-level cases of section 3.7 of the test plan are not written: the
-    colour change at equal luma and the one-sample stripes under a
-    half-sample skip vector, CABAC I_PCM at QP 0, and the two CBR cases of
-    scene changes (these two run on the model in `make test-model-rate`; the
-    design runs CBR on the pan in `make test-top-rate`). The top-level
-    harness runs one seed per case.
+14. The top-level cases of section 3.7 of the test plan are not written:
+    CABAC I_PCM at QP 0 and the two CBR cases of scene changes (these two run
+    on the model in `make test-model-rate`; the design runs CBR on the pan in
+    `make test-top-rate`). The sequence, intra 4x4 and rate groups run at
+    seed 1 only.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
