@@ -7,7 +7,7 @@ CASES_OUT      := $(BUILD)/cases
 STREAM_CASES   := testsrc_352x288 testsrc2_640x360 testsrc2_1920x1080 smptebars_250x134 \
                   smptebars_640x360 mandelbrot_352x288 pan_352x288 pan_302x170 rotate_640x360 \
                   edges_352x288 skipintra_320x192 noise_64x48 directions_208x96 text_184x58 \
-                  colour_256x144 stripes_256x144
+                  colour_256x144 stripes_256x144 pan_320x240
 STREAM_FILES   := $(addprefix $(CASES_OUT)/,$(addsuffix .nv12,$(STREAM_CASES)))
 STREAM_CPP     := dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp dv/top/pav_top_cover.cpp \
                   dv/top/pav_top_stream_run.cpp \
@@ -21,7 +21,7 @@ STREAM_RUN     := $(STREAM_BIN) --seed 1 $(TOP_TB_RUN) +verilator+seed+1
 MODEL_CASES    := $(TOP_TB_BUILD)/model_cases
 
 .PHONY: test-top-cases-model test-top-streams test-top-stream-group test-top-corner-group \
-        test-top-robust-group test-top-intra4-group \
+        test-top-robust-group test-top-intra4-group test-top-rate \
         test-top-measure
 .PHONY: test-top-corner-group-seed2 test-top-robust-group-seed2 test-top-seeds
 
@@ -80,6 +80,11 @@ test-top-seeds: $(STREAM_BIN) $(STREAM_FILES)
 test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-group test-top-intra4-group \
                   test-top-corner-group-seed2 test-top-robust-group-seed2
 	@echo "PASS test-top-streams"
+
+# CBR and column refresh on the design, with the CPB and one-second window
+# checks of the rate cases
+test-top-rate: $(STREAM_BIN) $(STREAM_FILES)
+	$(STREAM_RUN) --group rate
 
 # Figures against the requirements' targets, each printed as a FIGURE line
 test-top-measure: $(STREAM_BIN) $(STREAM_FILES)

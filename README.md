@@ -78,8 +78,9 @@ interrupt, resets and races), `test-top-encode` (short encodes against the
 model at the default and the 64-bit bus build), `test-top-streams` (the
 sequence, corner, robustness and intra 4x4 cases of `doc/test_plan.rst`, the
 corner and robustness cases at a second seed),
-`test-top-cases-model` (the same cases on the model alone) and
-`test-top-measure` (the figures of the requirements). Their sequences are
+`test-top-cases-model` (the same cases on the model alone), `test-top-rate`
+(CBR and column refresh against the model, with the CPB and one-second window
+checks) and `test-top-measure` (the figures of the requirements). Their sequences are
 generated into `build/cases` by the scripts in `dv/tests/cases`. Top-level
 tests that are expected to fail are listed with their reasons in
 `dv/top/known_failures.tsv`. The harness reports a listed test that fails as
@@ -161,16 +162,16 @@ The following table gives the state of each part.
 | Integer motion estimation | built | `make test-ime` |
 | Fractional motion estimation | full form, 49 quarter-sample candidates per partition | `make test-fme` |
 | Intra search | 16x16, chroma and 4x4 modes | `make test-intra` |
-| Mode decision | built, without forced-mode inputs | `make test-md` |
+| Mode decision | built, with the forced-intra and forced-skip inputs | `make test-md` |
 | Motion compensation | built | `make test-mc` |
 | Transform, quantization, reconstruction | built with the CAVLC length, the I_PCM re-coding and the intra 4x4 loop | `make test-tq` |
 | Deblocking and reconstruction writer | built | `make test-dbk` |
 | Entropy coder (CAVLC), headers, ring writer | built | `make test-ec` |
 | CABAC arithmetic coder and context store | built, not yet instantiated by the entropy coder | `make test-ec-cabac` |
 | CABAC binarizer | built, not yet instantiated in the entropy coder | `make test-ec-cabac-bin` |
-| Rate control | fixed QP only | through the top-level tests |
+| Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh; without the forced modes of the frame bit limit | `make test-rc`, `make test-top-rate` |
 | Whole encoder, I and P pictures, CAVLC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
-| CABAC slice data in the entropy coder, CBR and VBR, column refresh | specified, not built | none |
+| CABAC slice data in the entropy coder, forced modes of rate control | specified, not built | none |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac`, `make test-model-rate` |
 
 ## Measured results
@@ -197,8 +198,9 @@ per unit in `tools/README.rst`.
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (transform with intra 4x4) and 0.03 ns (integer search), 0.09 ns for mode decision and 0.10 ns for the intra search after intra 4x4, the other units not repeated on the merged tree. The CABAC coder on its own meets it with 0.24 ns | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec-cabac` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (transform with intra 4x4) and 0.03 ns (integer search), 0.09 ns for mode decision and 0.10 ns for the intra search after intra 4x4, the other units not repeated on the merged tree. The CABAC coder on its own meets it with 0.24 ns, rate control with 0.20 ns | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec-cabac`, `make synth-rc` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
+| One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -1.96% worst (CAVLC), -2.87% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
 | Formal proofs | every proof passes | 6 of 6 pass, 4 unbounded and 2 bounded (depths in the test plan) | `make formal` |
 | Wall time of `make check` from a clean clone, 8 cores | 10 minutes | 8 min 51 s and 11 min 8 s of wall time in two runs (54 and 67 min of CPU time), so the aim is not always met | `.ci/run` |
@@ -238,13 +240,17 @@ Each line gives an open point and its reason.
    so the first P picture's skip SADs are over the threshold, and macroblocks
    coded intra again keep that error. The transform fetches its six source
    strips one after another.
-3. The CABAC slice data path of the entropy coder, CBR and VBR rate
-   control, macroblock QP variation, filler, the frame bit limit and
-   column refresh are specified in `doc/encoder.rst` and modelled in
-   `dv/model`, but not built in the RTL. The CABAC binarizer and arithmetic
-   coder are built and tested on their own, and the entropy coder does not
-   instantiate them yet.
-   Mode decision has no inputs for forced modes yet.
+3. The CABAC slice data path of the entropy coder and the frame bit limit
+   of rate control (the QP 51 lift and the forced modes of `doc/encoder.rst`
+   section 9.5) are specified and modelled in `dv/model`, but not built in
+   the RTL. The CABAC binarizer and arithmetic coder are built and tested on
+   their own, and the entropy coder does not instantiate them yet. The frame
+   bit limit needs the bits ahead of the slice data (`Hd`) from the entropy
+   coder and a zero-level path in the transform for forced intra
+   macroblocks. Rate control never asserts its forced flag, so a picture
+   that would need the limit differs from the model and can make the
+   decoder's buffer underflow. The unit test compares the flag with 0 only,
+   and the top-level rate cases run where the model forces nothing.
 4. The model's CABAC streams decode with ffmpeg to the model's
    reconstruction (`make test-model-ffmpeg-cabac`), but only for I slices
    and cabac_init_idc 0, which the specification fixes. The m and n values
@@ -273,7 +279,8 @@ Each line gives an open point and its reason.
    that `make test-ime` uses was measured with testbench readers, not with
    the real units.
 8. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
-   transform, 0.04 ns for the integer search.
+   transform, 0.04 ns for the integer search. Rate control met it with 0.08 ns
+   and 0.20 ns in two runs of `make synth-rc` on nearly the same design.
 9. The synthesis warning check of `make synth` waives a read past the end of
    an array in the transform and constant register bits in several units,
    listed in `tools/synth_waivers.tsv`. Those of the transform are listed as
@@ -288,8 +295,8 @@ Each line gives an open point and its reason.
     and the fractional search assert the configured range.
 11. A forced intra macroblock is not searched by the fractional search, which
     writes zero vectors with the largest cost into its entry. Mode decision
-    then never chooses an inter type for it, but only because it has no
-    forced-mode input yet. No top-level test covers a refresh column.
+    chooses intra 16x16 for it by its forced-intra input. The refresh column
+    runs at the top level in VBR only (`make test-top-rate`).
 12. `make coverage` and `make formal` are not part of `make check`. Under
     the load of a shared machine they took 77 and 15 minutes of wall time,
     against the half hour that CI aims at. The coverage figure was measured
@@ -306,11 +313,15 @@ Each line gives an open point and its reason.
     survives `make test-ec-cabac`: it makes the CABAC coder's leading-zero
     loop read one bit past the end of the range, which Verilator reads as
     0, so only a four-state run could show it. It is listed in
-    `dv/mutants/known.tsv` as well.
+    `dv/mutants/known.tsv` as well. M83 and M89 survive `make test-rc`. Each
+    sends a value through a branch that assigns the same value (a QP equal to
+    QP_MAX, a shortfall of 0), so both look equivalent by reading, but no
+    proof has been run. They are listed in `dv/mutants/known.tsv`.
 14. The top-level cases of section 3.7 of the test plan are not written:
-    CABAC I_PCM at QP 0 and the two CBR cases (these two run on the model in
-    `make test-model-rate`). The sequence and intra 4x4 groups run at seed 1
-    only.
+    CABAC I_PCM at QP 0 and the two CBR cases of scene changes (these two run
+    on the model in `make test-model-rate`; the design runs CBR on the pan in
+    `make test-top-rate`). The sequence, intra 4x4 and rate groups run at
+    seed 1 only.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
@@ -322,7 +333,7 @@ Each line gives an open point and its reason.
     bits, by the first bit of each engine start, which is never written, and
     by the three bits that end a flush. The entropy coder must derive
     `bits(k)` another way before rate control other than fixed QP runs under
-    CABAC.
+    CABAC. CBR and VBR run at the top level under CAVLC only.
 18. Deliberate test bugs M71, M78 and M81 of `dv/mutants/table.tsv` survive
     `make test-intra`, `make test-tq` and `make test-md`. M71 adds a loop
     pass that writes past the source block of the intra 4x4 search, and M78
@@ -340,3 +351,6 @@ Each line gives an open point and its reason.
     not collected, because `make coverage` has not been run since the merge.
     The transform has no cover points for its intra 4x4 loop, and
     `make test-tq` counts the same cases from its expected results instead.
+21. An aborted frame is counted by rate control when the abort comes after
+    the frame's access unit size has reached it, and the model is not run on
+    such a case. No top-level case aborts a CBR or VBR frame.
