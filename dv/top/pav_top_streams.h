@@ -37,6 +37,9 @@ struct JobSpec {
   uint32_t    qp             = pav_regs::qp(26, 28, 0, 51);
   uint32_t    coding         = 0;
   uint32_t    gop            = 0;
+  uint32_t    rc_mode        = pav_regs::rc_mode(0, 30);
+  uint32_t    rc_bitrate     = 0;
+  uint32_t    rc_cpb_size    = 0;
   uint32_t    skip_threshold = 0x00800200u;
   uint32_t    exit_threshold = 0;
   uint32_t    ipcm_limit     = 0x00000C80u;
@@ -50,6 +53,14 @@ struct CaseNeeds {
   bool ipcm         = false;  // some macroblock is I_PCM
   bool far_off      = false;  // blocks predicted from wholly outside every edge
   bool skip_then_intra = false;  // an early-skip macroblock followed by an intra one
+  bool filler       = false;  // some access unit carries filler data
+  bool refresh      = false;  // the refresh column of every P picture is intra
+  // First picture of the one-second windows whose size must be within 5% of
+  // RC_BITRATE, or -1 for no window check. The CPB is checked from the access
+  // unit sizes whenever RC_MODE selects CBR or VBR.
+  int  first_window = -1;
+  bool chroma_skip_rejected      = false;  // early skips coded with residual on Cb, on Cr and on both
+  bool half_sample_skip_rejected = false;  // early skip at a half-sample vector coded with residual
   // Intra 4x4 cover points that the parse of the case's own stream must hit
   std::vector<std::string> cover;
 };
@@ -123,6 +134,11 @@ std::vector<std::string> vector_range_errors(const pav_model::FrameResult& frame
 // The stimulus conditions a case needs, measured on the model's frames
 std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
                                      const std::vector<JobSpec>& jobs);
+
+// The skip rejections a case needs, measured by predicting every early-skip
+// macroblock at its final vector from the model's reference
+std::vector<std::string> unmet_skip_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
+                                          const std::vector<JobSpec>& jobs);
 
 pav_model::Picture to_model_picture(const Nv12& frame);
 
