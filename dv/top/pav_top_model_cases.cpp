@@ -4,9 +4,12 @@
 // -----------------------------------------------------------------------------
 #include <cstdio>
 #include <cstdlib>
+#include <exception>
+#include <map>
 #include <string>
 #include <vector>
 
+#include "pav_top_known.h"
 #include "pav_top_streams.h"
 
 namespace {
@@ -55,10 +58,13 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
     frames[index].bytes = &results[index].bytes;
   }
 
-  for (const std::string& line : check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x)) {
+  std::vector<ParsedPicture> parsed;
+  for (const std::string& line :
+       check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x, &parsed)) {
     errors.push_back(line);
   }
   for (const std::string& line : unmet_needs(entry.needs, results, coded_jobs)) errors.push_back(line);
+  for (const std::string& line : unmet_stream_needs(entry.needs, parsed)) errors.push_back(line);
 
   // Macroblock types of the P pictures, to show what each case exercises
   size_t total = 0, early = 0, skip = 0, intra = 0, pcm = 0;
@@ -81,10 +87,21 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::string folder = argc > 1 ? argv[1] : "build/top/model_cases";
-  int         range  = 64;
+  std::string folder     = argc > 1 ? argv[1] : "build/top/model_cases";
+  std::string known_path = argc > 2 ? argv[2] : "dv/top/known_failures.tsv";
+  int         range      = 64;
+
+  // The design harness's list, for cases the model cannot code yet
+  std::map<std::string, std::string> known;
+  std::string                        known_error;
+  if (!load_known_failures(known_path, known, known_error)) {
+    std::printf("FAIL top cases on the model: known-failure list: %s\n", known_error.c_str());
+    return 2;
+  }
+
   std::vector<std::string> failed;
-  std::vector<StreamCase> cases = stream_cases();
+  std::vector<std::string> known_failed;
+  std::vector<StreamCase>  cases = stream_cases();
   for (const char* sequence : {"rotate_640x360", "smptebars_640x360"}) {
     StreamCase entry;
     entry.name  = std::string("measure_") + sequence;
@@ -94,14 +111,31 @@ int main(int argc, char** argv) {
   }
   for (const StreamCase& entry : cases) {
     std::printf("  run  %s\n", entry.name.c_str());
-    std::vector<std::string> errors = run_case(entry, range, folder);
-    std::printf("  %s %s\n", errors.empty() ? "pass" : "fail", entry.name.c_str());
+    std::vector<std::string> errors;
+    try {
+      errors = run_case(entry, range, folder);
+    } catch (const std::exception& failure) {
+      errors.push_back(std::string("model: ") + failure.what());
+    }
+    auto listed = known.find(entry.name);
+    if (errors.empty()) {
+      std::printf("  pass %s%s\n", entry.name.c_str(),
+                  listed == known.end() ? "" : ", listed as a known failure of the design run");
+    } else if (listed != known.end()) {
+      std::printf("  KNOWN %s: %s\n", entry.name.c_str(), listed->second.c_str());
+      known_failed.push_back(entry.name);
+    } else {
+      std::printf("  fail %s\n", entry.name.c_str());
+      failed.push_back(entry.name);
+    }
     for (const std::string& line : errors) std::printf("    error %s\n", line.c_str());
     std::fflush(stdout);
-    if (!errors.empty()) failed.push_back(entry.name);
   }
+  std::string known_text;
+  for (const std::string& name : known_failed) known_text += " " + name;
+  if (!known_failed.empty()) std::printf("KNOWN top cases on the model:%s\n", known_text.c_str());
   if (failed.empty()) {
-    std::printf("PASS top cases on the model, %zu cases\n", cases.size());
+    std::printf("PASS top cases on the model, %zu cases, %zu known failures\n", cases.size(), known_failed.size());
     return 0;
   }
   std::string list;

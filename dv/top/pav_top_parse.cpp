@@ -1,6 +1,6 @@
 // -----------------------------------------------------------------------------
 // pav_top_parse.cpp
-// CAVLC stream parser for the coded vectors
+// Stream parser for the coded vectors
 // -----------------------------------------------------------------------------
 #include "pav_top_parse.h"
 
@@ -9,6 +9,7 @@
 #include <stdexcept>
 
 #include "pav_model.h"
+#include "pav_top_cabac_parse.h"
 
 namespace pav_top {
 
@@ -63,6 +64,7 @@ class BitReader {
   bool   more_data() const { return position_ < stop_; }
   bool   aligned() const { return position_ % 8 == 0; }
   size_t position() const { return position_; }
+  const std::vector<uint8_t>& data() const { return data_; }
 
  private:
   std::vector<uint8_t> data_;
@@ -170,6 +172,7 @@ struct Sps {
 struct Pps {
   bool valid                    = false;
   bool cabac                    = false;
+  int  init_qp                  = 26;
   bool bottom_field_poc_present = false;
   int  ref_idx_l0_default       = 1;
   bool weighted_pred            = false;
@@ -214,7 +217,7 @@ void parse_pps(BitReader& reader, Pps& pps) {
   reader.ue();
   pps.weighted_pred = reader.u(1) != 0;
   reader.u(2);
-  reader.se();
+  pps.init_qp = 26 + reader.se();
   reader.se();
   reader.se();
   pps.deblocking_control = reader.u(1) != 0;
@@ -586,7 +589,8 @@ std::vector<uint8_t> unescape(const std::vector<uint8_t>& unit) {
 
 }  // namespace
 
-bool parse_stream(const std::vector<uint8_t>& stream, std::vector<ParsedPicture>& pictures, std::string& error) {
+bool parse_stream(const std::vector<uint8_t>& stream, std::vector<ParsedPicture>& pictures, std::string& error,
+                  const pav_model::CabacTables* tables) {
   Sps sps;
   Pps pps;
   pictures.clear();
@@ -602,7 +606,6 @@ bool parse_stream(const std::vector<uint8_t>& stream, std::vector<ParsedPicture>
         parse_pps(reader, pps);
       } else if (type == 1 || type == 5) {
         if (!sps.valid || !pps.valid) throw ParseError("slice before its parameter sets");
-        if (pps.cabac) throw ParseError("CABAC slices are not parsed");
         ParsedPicture picture;
         picture.idr        = type == 5;
         picture.width_mbs  = sps.width_mbs;
@@ -637,17 +640,35 @@ bool parse_stream(const std::vector<uint8_t>& stream, std::vector<ParsedPicture>
             throw ParseError("adaptive reference marking is not parsed");
           }
         }
-        reader.se();
+        CabacSliceSetup setup;
+        if (pps.cabac && picture.p) {
+          uint32_t init_idc = reader.ue();
+          if (init_idc > 2) throw ParseError("cabac_init_idc " + std::to_string(init_idc));
+          setup.init_type = 1 + static_cast<int>(init_idc);
+        }
+        setup.slice_qp  = pps.init_qp + reader.se();
+        setup.ref_count = ref_count;
         if (pps.deblocking_control && reader.ue() != 1) {
           reader.se();
           reader.se();
         }
-        SliceParser slice(reader, picture, ref_count);
-        slice.parse_data();
+        if (pps.cabac) {
+          picture.cabac = true;
+          const pav_model::CabacTables* used = tables;
+          try {
+            if (used == nullptr) used = &pav_model::standard_cabac_tables();
+          } catch (const std::exception& failure) {
+            throw ParseError(std::string("no CABAC tables: ") + failure.what());
+          }
+          parse_cabac_slice_data(reader.data(), reader.position(), setup, *used, picture);
+        } else {
+          SliceParser slice(reader, picture, ref_count);
+          slice.parse_data();
+        }
         pictures.push_back(std::move(picture));
       }
     }
-  } catch (const ParseError& failure) {
+  } catch (const std::runtime_error& failure) {
     error = "picture " + std::to_string(pictures.size()) + ": " + failure.what();
     return false;
   }

@@ -473,8 +473,15 @@ void StreamRunner::check(const std::string& stem) {
   }
   harness_.check(next_result == results_.size(), "more status records than jobs");
 
-  for (const std::string& line : check_decoded_runs(frames, coded_jobs, stem, static_cast<int>(kSearchRangeX))) harness_.check(false, line);
+  std::vector<ParsedPicture> parsed;
+  for (const std::string& line :
+       check_decoded_runs(frames, coded_jobs, stem, static_cast<int>(kSearchRangeX), &parsed)) {
+    harness_.check(false, line);
+  }
   for (const std::string& line : unmet_needs(case_.needs, model_frames_, coded_jobs)) {
+    harness_.check(false, "stimulus: " + line);
+  }
+  for (const std::string& line : unmet_stream_needs(case_.needs, parsed)) {
     harness_.check(false, "stimulus: " + line);
   }
   check_events();

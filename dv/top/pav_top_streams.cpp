@@ -4,6 +4,7 @@
 // -----------------------------------------------------------------------------
 #include "pav_top_streams.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -43,6 +44,11 @@ StreamCase make_case(const std::string& name, const std::string& group, std::vec
 
 std::vector<JobSpec> with_qp(std::vector<JobSpec> jobs, uint32_t qp_register) {
   for (JobSpec& job : jobs) job.qp = qp_register;
+  return jobs;
+}
+
+std::vector<JobSpec> with_cabac(std::vector<JobSpec> jobs) {
+  for (JobSpec& job : jobs) job.coding |= coding(1, 0, 0, 0, 0);
   return jobs;
 }
 
@@ -138,6 +144,65 @@ void add_robust_cases(std::vector<StreamCase>& cases) {
   cases.push_back(skip);
 }
 
+// -----------------------------------------------------------------------------
+// CABAC group
+// -----------------------------------------------------------------------------
+void add_cabac_cases(std::vector<StreamCase>& cases) {
+  cases.push_back(make_case("cabac_rotate_640x360", "cabac", with_cabac(sequence_jobs("rotate_640x360", 3))));
+  cases.push_back(make_case("cabac_pan_352x288", "cabac", with_cabac(sequence_jobs("pan_352x288", 3))));
+  cases.push_back(make_case("cabac_crop_pan_302x170", "cabac", with_cabac(sequence_jobs("pan_302x170", 3))));
+
+  StreamCase edges = make_case("cabac_far_off_edges", "cabac",
+                               with_cabac(with_qp(sequence_jobs("edges_352x288", 5), qp(16, 16, 0, 51))));
+  edges.needs.far_off = true;
+  cases.push_back(edges);
+
+  StreamCase skip = make_case("cabac_early_skip_then_intra", "cabac",
+                              with_cabac(with_qp(sequence_jobs("skipintra_320x192", 3), qp(12, 28, 0, 51))));
+  skip.needs.skip_then_intra = true;
+  skip.read_latency_max      = 60;
+  skip.stall_percent         = 30;
+  cases.push_back(skip);
+
+  // The highest IPCM_LIMIT keeps the textured macroblocks out of I_PCM, so
+  // their levels of several thousand are coded
+  std::vector<JobSpec> fine = with_cabac(with_qp(sequence_jobs("mandelbrot_352x288", 2), qp(0, 0, 0, 51)));
+  for (JobSpec& job : fine) job.ipcm_limit = 0xFFFF;
+  StreamCase qp0 = make_case("cabac_qp0_escape", "cabac", fine);
+  qp0.needs.long_suffix_bins = 19;
+  cases.push_back(qp0);
+
+  StreamCase qp51 = make_case("cabac_qp51_escape", "cabac",
+                              with_cabac(with_qp(sequence_jobs("checker_96x64", 3), qp(51, 51, 0, 51))));
+  qp51.needs.long_suffix_bins = 9;
+  cases.push_back(qp51);
+
+  StreamCase pcm = make_case("cabac_ipcm_mid_slice", "cabac", with_cabac(sequence_jobs("pcmpatch_128x96", 3)));
+  pcm.needs.ipcm_mid_slice = true;
+  cases.push_back(pcm);
+
+  StreamCase bound = make_case("cabac_ipcm_bound_qp0", "cabac",
+                               with_cabac(with_qp(sequence_jobs("pcmpatch_128x96", 2), qp(0, 0, 0, 51))));
+  bound.needs.ipcm_cabac_only = true;
+  cases.push_back(bound);
+
+  StreamCase wrap = make_case("cabac_ring_wrap_small", "cabac", with_cabac(sequence_jobs("pan_302x170", 4)));
+  wrap.ring_size = 2048;
+  cases.push_back(wrap);
+
+  StreamCase stall = make_case("cabac_ring_full_late_read", "cabac", with_cabac(sequence_jobs("pan_302x170", 3)));
+  stall.ring_size      = 1024;
+  stall.late_ring_read = true;
+  cases.push_back(stall);
+
+  // Short cases of the encode group, which runs at the default and the 64-bit
+  // bus build
+  cases.push_back(make_case("cabac_encode_crop_302x170", "encode", with_cabac(sequence_jobs("pan_302x170", 2))));
+  StreamCase patch = make_case("cabac_encode_ipcm_128x96", "encode", with_cabac(sequence_jobs("pcmpatch_128x96", 2)));
+  patch.needs.ipcm_mid_slice = true;
+  cases.push_back(patch);
+}
+
 }  // namespace
 
 const std::vector<StreamCase>& stream_cases() {
@@ -145,6 +210,7 @@ const std::vector<StreamCase>& stream_cases() {
     std::vector<StreamCase> list;
     add_stream_cases(list);
     add_robust_cases(list);
+    add_cabac_cases(list);
     return list;
   }();
   return cases;
@@ -396,7 +462,7 @@ std::string parse_disagreement(const ParsedPicture& parsed, const pav_model::Fra
 
 std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frames,
                                             const std::vector<JobSpec>& jobs, const std::string& stem,
-                                            int search_range_x) {
+                                            int search_range_x, std::vector<ParsedPicture>* parsed_runs) {
   std::vector<std::string> errors;
   size_t                   start = 0;
   unsigned                 run   = 0;
@@ -433,6 +499,7 @@ std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frame
       for (const std::string& line : parsed_vector_errors(parsed, search_range_x)) {
         errors.push_back(name + ": " + line);
       }
+      if (parsed_runs != nullptr) parsed_runs->insert(parsed_runs->end(), parsed.begin(), parsed.end());
       for (size_t index = start; index < end; ++index) {
         std::string line  = parse_disagreement(parsed[index - start], *frames[index].model);
         bool        equal = *frames[index].bytes == frames[index].model->bytes;
@@ -507,6 +574,45 @@ std::vector<std::string> vector_range_errors(const pav_model::FrameResult& frame
   return errors;
 }
 
+namespace {
+
+// Macroblock 0 of the first picture sees no neighbour, so its inputs are the
+// same under both entropy modes. Its CAVLC length comes from a second model
+// run of the same job with ENTROPY_MODE 0.
+void unmet_bound_needs(const std::vector<pav_model::FrameResult>& frames, const std::vector<JobSpec>& jobs,
+                       std::vector<std::string>& unmet) {
+  if (frames.empty() || jobs.empty() || frames[0].macroblocks.empty()) {
+    unmet.push_back("no first picture to check the I_PCM bound on");
+    return;
+  }
+  JobSpec     cavlc = jobs[0];
+  Nv12        source;
+  std::string error;
+  cavlc.coding &= ~coding(1, 0, 0, 0, 0);
+  if (!load_frame(cavlc.sequence, cavlc.frame, source, error)) {
+    unmet.push_back(error);
+    return;
+  }
+  ModelStream                  model(64);
+  pav_model::FrameResult       other  = model.encode(cavlc, source);
+  const pav_model::MbRecord&   plain  = other.macroblocks[0];
+  const pav_model::MbRecord&   coded  = frames[0].macroblocks[0];
+  const int                    limit  = static_cast<int>(jobs[0].ipcm_limit & 0xFFFFu);
+  std::printf("    macroblock 0: CAVLC length %d (%s), CABAC bound %d (%s), IPCM_LIMIT %d\n", plain.syntax_bits,
+              plain.type == pav_model::MbType::I_PCM ? "I_PCM" : "coded", coded.syntax_bits,
+              coded.type == pav_model::MbType::I_PCM ? "I_PCM" : "coded", limit);
+  if (plain.type == pav_model::MbType::I_PCM || plain.syntax_bits > limit) {
+    unmet.push_back("macroblock 0 is over IPCM_LIMIT under CAVLC (" + std::to_string(plain.syntax_bits) + " bits)");
+  }
+  if (coded.syntax_bits <= limit) {
+    unmet.push_back("the CABAC bound of macroblock 0 is within IPCM_LIMIT (" + std::to_string(coded.syntax_bits) +
+                    " bits)");
+  }
+  if (coded.type != pav_model::MbType::I_PCM) unmet.push_back("macroblock 0 is not I_PCM under CABAC");
+}
+
+}  // namespace
+
 std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
                                      const std::vector<JobSpec>& jobs) {
   bool ipcm            = false;
@@ -538,6 +644,7 @@ std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<p
   }
 
   std::vector<std::string> unmet;
+  if (needs.ipcm_cabac_only) unmet_bound_needs(frames, jobs, unmet);
   if (needs.ipcm && !ipcm) unmet.push_back("no macroblock was coded as I_PCM");
   if (needs.skip_then_intra && !skip_then_intra) {
     unmet.push_back("no early-skip macroblock is followed by an intra one");
@@ -546,6 +653,49 @@ std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<p
     unmet.push_back(std::string("no block is predicted from wholly outside the") + (off_left ? "" : " left") +
                     (off_right ? "" : " right") + (off_top ? "" : " top") + (off_bottom ? "" : " bottom") +
                     " edge");
+  }
+  return unmet;
+}
+
+std::vector<std::string> unmet_stream_needs(const CaseNeeds& needs, const std::vector<ParsedPicture>& pictures) {
+  std::vector<std::string> unmet;
+  if (needs.long_suffix_bins == 0 && !needs.ipcm_mid_slice) return unmet;
+  if (pictures.empty()) {
+    unmet.push_back("no parsed picture to measure the stream conditions on");
+    return unmet;
+  }
+  int  longest[2]   = {-1, -1};  // IDR, P
+  bool mid_pcm[2]   = {false, false};
+  bool present[2]   = {false, false};
+  for (const ParsedPicture& picture : pictures) {
+    int kind = picture.p ? 1 : 0;
+    if (!picture.idr && !picture.p) continue;
+    present[kind] = true;
+    for (size_t index = 0; index < picture.suffix_bins.size(); ++index) {
+      if (picture.suffix_bins[index] != 0) longest[kind] = std::max(longest[kind], static_cast<int>(index));
+    }
+    for (size_t index = 0; index + 1 < picture.macroblocks.size(); ++index) {
+      mid_pcm[kind] |= picture.macroblocks[index].type == ParsedType::kPcm;
+    }
+  }
+  const char* names[2] = {"IDR", "P"};
+  for (int kind = 0; kind < 2; ++kind) {
+    if (!present[kind]) {
+      unmet.push_back(std::string("no ") + names[kind] + " picture was parsed");
+      continue;
+    }
+    if (needs.long_suffix_bins != 0) {
+      std::printf("    longest coeff_abs_level_minus1 suffix in the %s pictures: %d bins\n", names[kind],
+                  longest[kind]);
+      if (longest[kind] < needs.long_suffix_bins) {
+        unmet.push_back(std::string("no coeff_abs_level_minus1 suffix of ") + std::to_string(needs.long_suffix_bins) +
+                        " bins or more in the " + names[kind] + " pictures (longest " +
+                        std::to_string(std::max(longest[kind], 0)) + ")");
+      }
+    }
+    if (needs.ipcm_mid_slice && !mid_pcm[kind]) {
+      unmet.push_back(std::string("no I_PCM macroblock ahead of the last one in the ") + names[kind] + " pictures");
+    }
   }
   return unmet;
 }

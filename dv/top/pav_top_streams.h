@@ -11,6 +11,7 @@
 
 #include "pav_model.h"
 #include "pav_top_frames.h"
+#include "pav_top_parse.h"
 #include "pav_top_regs.h"
 
 namespace pav_top {
@@ -49,6 +50,16 @@ struct CaseNeeds {
   bool ipcm         = false;  // some macroblock is I_PCM
   bool far_off      = false;  // blocks predicted from wholly outside every edge
   bool skip_then_intra = false;  // an early-skip macroblock followed by an intra one
+
+  // Measured on the stream by the harness's own parser
+  int  long_suffix_bins = 0;      // an IDR and a P picture each hold a coeff_abs_level_minus1
+                                  // suffix of at least this many bins (CABAC)
+  bool ipcm_mid_slice   = false;  // an IDR and a P picture each hold an I_PCM macroblock that
+                                  // is not the last of the slice
+
+  // Macroblock 0 of the first picture is within IPCM_LIMIT by its CAVLC length
+  // and above it by its CABAC bound, and is I_PCM (CABAC)
+  bool ipcm_cabac_only  = false;
 };
 
 struct StreamCase {
@@ -67,8 +78,10 @@ struct StreamCase {
 };
 
 // Every sequence case of the top level, in groups "stream" (sizes and
-// sources), "corner" (QP corners, I_PCM, far-off vectors) and "robust" (ring,
-// errors, reset, configuration changes, memory timing)
+// sources), "corner" (QP corners, I_PCM, far-off vectors), "robust" (ring,
+// errors, reset, configuration changes, memory timing), "cabac" (the same
+// kinds of case under CABAC) and "encode" (short CABAC cases that also run at
+// the 64-bit bus build)
 const std::vector<StreamCase>& stream_cases();
 
 // Jobs of one sequence file, every frame with the same settings
@@ -121,6 +134,10 @@ std::vector<std::string> vector_range_errors(const pav_model::FrameResult& frame
 std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
                                      const std::vector<JobSpec>& jobs);
 
+// The stimulus conditions a case needs, measured on the parsed stream. A case
+// that needs them and has no parsed picture fails.
+std::vector<std::string> unmet_stream_needs(const CaseNeeds& needs, const std::vector<ParsedPicture>& pictures);
+
 pav_model::Picture to_model_picture(const Nv12& frame);
 
 // One frame that ended with a status record, as seen by the decoder checks
@@ -136,10 +153,12 @@ struct CodedFrame {
 // Splits the frames into runs that start at an IDR picture and hold no abort,
 // reset or size change, decodes each run and compares every picture with the
 // model's reconstruction and the design's. Each run is also parsed down to its
-// coded vectors, which must stay in range. Returns one line per error.
+// coded vectors, which must stay in range. Returns one line per error. The
+// parsed pictures of every run that parses are appended to parsed, if given.
 std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frames,
                                             const std::vector<JobSpec>& jobs, const std::string& stem,
-                                            int search_range_x);
+                                            int search_range_x,
+                                            std::vector<ParsedPicture>* parsed_runs = nullptr);
 
 // Frame type, number and QP fields of a status record against the model
 int model_frame_type(const pav_model::FrameResult& frame);

@@ -43,5 +43,7 @@ case $name in
                          --pan-x 40 --pan-y 24 ;;
   skipintra_320x192)   synth skipintra --width 320 --height 192 --frames 3 --seed 17 ;;
   noise_64x48)         synth noise --width 64 --height 48 --frames 2 --seed 13 ;;
+  checker_96x64)       synth checker --width 96 --height 64 --frames 3 ;;
+  pcmpatch_128x96)     synth noisepatch --width 128 --height 96 --frames 3 --seed 19 --pan-x 1.5 ;;
   *) echo "pav_cases.sh: no sequence named $name" >&2; exit 1 ;;
 esac

@@ -161,11 +161,55 @@ def noise_sequence(args):
 
 
 # -----------------------------------------------------------------------------
+# Macroblock checkerboard of black and white, with Cb and Cr at opposite
+# extremes. The chroma checkerboard is inverted every frame while the luma
+# stays, so the intra and the inter prediction of chroma are always the
+# opposite colour and the chroma DC levels are as large as they can be.
+# -----------------------------------------------------------------------------
+def checker_sequence(args):
+    rows, columns = np.mgrid[0:args.height, 0:args.width]
+    chroma_rows, chroma_columns = np.mgrid[0:args.height // 2, 0:args.width // 2]
+    frames = []
+    for index in range(args.frames):
+        luma = ((rows // 16 + columns // 16) % 2) * 255
+        cb = ((chroma_rows // 8 + chroma_columns // 8 + index) % 2) * 255
+        frames.append(nv12(luma.astype(np.uint8), cb.astype(np.uint8), (255 - cb).astype(np.uint8)))
+    return frames
+
+
+# -----------------------------------------------------------------------------
+# Textured picture with uniform noise in chosen macroblocks, which exceed any
+# I_PCM limit while their neighbours stay far below it
+# -----------------------------------------------------------------------------
+def noise_patch_sequence(args):
+    texture = Texture(args.seed)
+    rng = np.random.default_rng(args.seed + 1)
+    frames = []
+    for index in range(args.frames):
+        shift = args.pan_x * index
+        rows, columns = np.mgrid[0:args.height, 0:args.width].astype(np.float64)
+        luma = to_bytes(0.25 * (texture.luma(columns + shift, rows) - 128.0) + 128.0)
+        rows, columns = np.mgrid[0:args.height // 2, 0:args.width // 2].astype(np.float64)
+        cb = to_bytes(texture.chroma(2 * columns + 0.5 + shift, 2 * rows + 0.5, 0))
+        cr = to_bytes(texture.chroma(2 * columns + 0.5 + shift, 2 * rows + 0.5, 1))
+        for row in range(args.height // 16):
+            for column in range(args.width // 16):
+                if (3 * column + row + index) % 5 != 2:
+                    continue
+                top, left = 16 * row, 16 * column
+                luma[top:top + 16, left:left + 16] = rng.integers(0, 256, (16, 16))
+                cb[top // 2:top // 2 + 8, left // 2:left // 2 + 8] = rng.integers(0, 256, (8, 8))
+                cr[top // 2:top // 2 + 8, left // 2:left // 2 + 8] = rng.integers(0, 256, (8, 8))
+        frames.append(nv12(luma, cb, cr))
+    return frames
+
+
+# -----------------------------------------------------------------------------
 # Command line
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="Write a synthetic raw NV12 sequence")
-    parser.add_argument("kind", choices=["camera", "edges", "skipintra", "noise"])
+    parser.add_argument("kind", choices=["camera", "edges", "skipintra", "noise", "checker", "noisepatch"])
     parser.add_argument("output")
     parser.add_argument("--width", type=int, required=True)
     parser.add_argument("--height", type=int, required=True)
@@ -184,7 +228,7 @@ def main():
             sys.exit("edge shifts must be even, so chroma moves by whole samples")
 
     generators = {"camera": camera_sequence, "edges": edge_sequence, "skipintra": skip_intra_sequence,
-                  "noise": noise_sequence}
+                  "noise": noise_sequence, "checker": checker_sequence, "noisepatch": noise_patch_sequence}
     frames = generators[args.kind](args)
     with open(args.output, "wb") as output:
         for frame in frames:
