@@ -3,6 +3,7 @@
 // Performance and clock gating figures of the top level
 // -----------------------------------------------------------------------------
 #include <cstdio>
+#include <cstdlib>
 #include <map>
 #include <string>
 #include <vector>
@@ -24,6 +25,7 @@ using namespace pav_regs;
 constexpr double kCyclesPerMacroblockTarget = 360.0;
 constexpr double kReferenceBytesTarget      = 2304.0;
 constexpr double kEnableShareTarget         = 0.20;
+constexpr double kEntropyCyclesTarget       = 360.0;
 
 StreamCase measure_case(const std::string& name, const std::string& sequence, unsigned frames) {
   StreamCase entry;
@@ -207,9 +209,107 @@ void test_static_enable_share(TopHarness& harness) {
               static_cast<unsigned long long>(window.end - window.start));
 }
 
+// -----------------------------------------------------------------------------
+// Entropy stage under CABAC
+// -----------------------------------------------------------------------------
+std::vector<JobSpec> cabac_jobs(std::vector<JobSpec> jobs) {
+  for (JobSpec& job : jobs) job.coding |= coding(1, 0, 0, 0, 0);
+  return jobs;
+}
+
+std::string output_stem(const std::string& name) {
+  const char* folder = std::getenv("PAV_TOP_OUT");
+  return std::string(folder != nullptr ? folder : "build/top") + "/" + name;
+}
+
+// The figure counts only when the frames are the model's CABAC frames, so the
+// run is checked like a sequence case first
+void test_cabac_entropy_cycles(TopHarness& harness) {
+  StreamCase entry = measure_case("measure_cabac_entropy_cycles", "rotate_640x360", 5);
+  entry.jobs       = cabac_jobs(entry.jobs);
+  harness.reset(kResetMinCycles);
+  PipeCounts   at_idr;
+  StreamRunner runner(harness, entry);
+  runner.set_record_hook([&](const StreamResult& result) {
+    if (result.job == 0) at_idr = pipe_counts();
+  });
+  runner.run(MemoryTiming{60, 60, 0});
+
+  PWindow    window = p_window(harness, runner, entry);
+  PipeCounts after  = pipe_counts();
+  print_pipe_report(at_idr, after, window.macroblocks);
+  const int entropy = kPipeGroups - 1;
+  double    busy    = double(after.group_busy[entropy] - at_idr.group_busy[entropy]) / double(window.macroblocks);
+  double    overall = double(window.end - window.start) / double(window.macroblocks);
+  std::printf("    all stages: %.1f cycles per macroblock\n", overall);
+  print_figure("entropy stage cycles per macroblock under CABAC, P frames of 640x360 at 60-cycle latency", busy,
+               "cycles", kEntropyCyclesTarget);
+  harness.check(busy <= kEntropyCyclesTarget, "entropy stage cycles per macroblock above the target");
+  runner.check(output_stem(entry.name));
+}
+
+// -----------------------------------------------------------------------------
+// Entropy coder clock gates by entropy mode
+// -----------------------------------------------------------------------------
+// Enabled edges per gate over one run
+std::vector<ClockGateCount> gate_deltas(const std::vector<ClockGateCount>& before) {
+  std::vector<ClockGateCount> deltas = clock_gate_counts();
+  for (size_t index = 0; index < deltas.size() && index < before.size(); ++index) {
+    deltas[index].cycles -= before[index].cycles;
+    deltas[index].enabled -= before[index].enabled;
+  }
+  return deltas;
+}
+
+std::vector<ClockGateCount> run_gate_case(TopHarness& harness, const StreamCase& entry) {
+  harness.reset(kResetMinCycles);
+  std::vector<ClockGateCount> before = clock_gate_counts();
+  StreamRunner                runner(harness, entry);
+  runner.run(MemoryTiming{0, 20, 10});
+  std::vector<ClockGateCount> deltas = gate_deltas(before);
+  runner.check(output_stem(entry.name));
+  return deltas;
+}
+
+// The gates of each path are found by the names "cavlc" and "cabac" in their
+// instance paths. Each must open in its own mode and stay closed in the other.
+void test_entropy_gates(TopHarness& harness) {
+  StreamCase cavlc = measure_case("measure_entropy_gates_cavlc", "pan_302x170", 2);
+  StreamCase cabac = measure_case("measure_entropy_gates_cabac", "pan_302x170", 2);
+  cabac.jobs       = cabac_jobs(cabac.jobs);
+  const std::vector<ClockGateCount> under_cavlc = run_gate_case(harness, cavlc);
+  const std::vector<ClockGateCount> under_cabac = run_gate_case(harness, cabac);
+
+  const char* paths[2] = {"cavlc", "cabac"};
+  for (int own = 0; own < 2; ++own) {
+    const std::vector<ClockGateCount>& in_own   = own == 0 ? under_cavlc : under_cabac;
+    const std::vector<ClockGateCount>& in_other = own == 0 ? under_cabac : under_cavlc;
+    bool                               found    = false;
+    for (size_t index = 0; index < in_own.size() && index < in_other.size(); ++index) {
+      if (in_own[index].path.find(paths[own]) == std::string::npos) continue;
+      found = true;
+      std::printf("    %-48s enabled in %llu cycles under %s, %llu under %s\n", in_own[index].path.c_str(),
+                  static_cast<unsigned long long>(in_own[index].enabled), paths[own],
+                  static_cast<unsigned long long>(in_other[index].enabled), paths[1 - own]);
+      harness.check(in_own[index].enabled != 0,
+                    in_own[index].path + " never enabled under " + paths[own]);
+      harness.check(in_other[index].enabled == 0,
+                    in_own[index].path + " enabled in " + std::to_string(in_other[index].enabled) +
+                        " cycles under " + paths[1 - own]);
+    }
+    harness.check(found, std::string("no clock gate with \"") + paths[own] + "\" in its instance path");
+  }
+  for (const ClockGateCount& gate : under_cabac) {
+    if (gate.path.find(".u_ec") == std::string::npos) continue;
+    std::printf("    entropy coder gate %s\n", gate.path.c_str());
+  }
+}
+
 TestRegistration cycles("measure_cycles_per_macroblock", "measure", test_cycles_per_macroblock);
 TestRegistration reads("measure_reference_reads", "measure", test_reference_read_bytes);
 TestRegistration enables("measure_static_enables", "measure", test_static_enable_share);
+TestRegistration cabac_cycles("measure_cabac_entropy_cycles", "measure", test_cabac_entropy_cycles);
+TestRegistration entropy_gates("measure_entropy_gates", "measure", test_entropy_gates);
 
 }  // namespace
 

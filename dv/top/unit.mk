@@ -32,12 +32,14 @@ test-top: | $(TOP_TB_BUILD)
 	$(TOP_TB_BUILD)/axi64/Vpav_top --group control --seed 3 $(TOP_TB_RUN) +verilator+seed+3
 
 # Encoding with the reference model, at the default build and then at the
-# 64-bit bus build at its width limit
+# 64-bit bus build at its width limit. The sequence code is linked in for the
+# short CABAC sequence cases of the group.
 test-top-encode: | $(TOP_TB_BUILD)
-	$(VERILATOR) $(TOP_TB_FLAGS) -Mdir $(TOP_TB_BUILD)/encode $(TOP_TB_RTL) $(TOP_TB_CPP) $(TOP_MODEL)
+	$(VERILATOR) $(TOP_TB_FLAGS) -Mdir $(TOP_TB_BUILD)/encode $(TOP_TB_RTL) $(STREAM_SV) $(TOP_TB_CPP) \
+	  $(STREAM_CPP) $(TOP_MODEL)
 	$(TOP_TB_BUILD)/encode/Vpav_top --group encode --seed 1 $(TOP_TB_RUN) +verilator+seed+1
 	$(VERILATOR) $(TOP_TB_FLAGS) $(TOP_TB_AXI64) -Mdir $(TOP_TB_BUILD)/encode_axi64 $(TOP_TB_RTL) \
-	  $(TOP_TB_CPP) $(TOP_MODEL)
+	  $(STREAM_SV) $(TOP_TB_CPP) $(STREAM_CPP) $(TOP_MODEL)
 	$(TOP_TB_BUILD)/encode_axi64/Vpav_top --group encode --seed 3 $(TOP_TB_RUN) +verilator+seed+3
 
 include dv/top/streams.mk
