@@ -105,8 +105,11 @@ The findings are listed in the following table.
        model's reconstruction (test-model-ffmpeg). The sequence cases of make
        test-top-streams, whose IDR pictures hold intra 16x16 macroblocks with
        and without residual, match the model and decode to the
-       reconstruction. Varying macroblock QP needs rate control, which is not
-       built.
+       reconstruction. The cases of the group cabac of make
+       test-top-streams code the same kinds of picture under CABAC, where the
+       context of mb_qp_delta follows the same rule, but with fixed QP every
+       mb_qp_delta is 0 and they are listed as known failures until CABAC is
+       built. Varying macroblock QP needs rate control, which is not built.
    * - R8
      - Early-skip macroblocks still ran the coarse search, so the search
        clock enable was asserted in 23 to 29% of cycles on a static scene.
@@ -142,7 +145,15 @@ The findings are listed in the following table.
      - medium
      - Under CABAC the I_PCM decision uses a stated upper bound on the CABAC
        length (encoder specification, section 7.5).
-     - Not built yet: CABAC. The case is in the test plan.
+     - cabac_ipcm_bound_qp0 of make test-top-streams codes a QP 0 picture
+       whose macroblock 0 has a CAVLC length of 1,650 bits and a CABAC bound
+       of 11,252 bits against IPCM_LIMIT 3,200, shown on the model, and
+       requires it to be I_PCM and the stream to equal the model's.
+       cabac_ipcm_mid_slice and cabac_encode_ipcm_128x96 (make
+       test-top-encode, both bus widths) place I_PCM macroblocks in
+       mid-slice in I and P pictures. The cases are listed as known failures
+       until the model holds the standard's CABAC tables and the design
+       codes CABAC.
    * - R12
      - With filler only at CPB overflow, a static scene after a half-full CPB
        kept a one-second CBR window 50% under the target.

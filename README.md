@@ -75,8 +75,9 @@ router, the simulator and the equivalence checker are kept in `tools/`.
 
 The top-level tests of `make test` are `test-top` (registers, queues,
 interrupt, resets and races), `test-top-encode` (short encodes against the
-model at the default and the 64-bit bus build), `test-top-streams` (the
-sequence, corner and robustness cases of `doc/test_plan.rst`),
+model at the default and the 64-bit bus build, with two short CABAC
+sequences), `test-top-streams` (the sequence, corner, robustness and CABAC
+cases of `doc/test_plan.rst`),
 `test-top-cases-model` (the same cases on the model alone) and
 `test-top-measure` (the figures of the requirements). Their sequences are
 generated into `build/cases` by the scripts in `dv/tests/cases`. Top-level
@@ -125,7 +126,9 @@ stall, SLVERR on reads and writes in mid-frame and on the last writes of a
 frame, reset in mid-frame, configuration changes with jobs queued, equal
 streams at 0 and 60 cycles of read latency with back-pressure, and an
 early-skip macroblock followed by an intra one. The harness runs each case on
-one seed.
+one seed. The CABAC cases (the group `cabac` of `make test-top-streams`, two
+cases of `make test-top-encode` and two measurements) are written and listed
+as known failures until CABAC is built (known issues).
 
 The following table gives the state of each part.
 
@@ -144,7 +147,8 @@ The following table gives the state of each part.
 | Entropy coder (CAVLC), headers, ring writer | built | `make test-ec` |
 | Rate control | fixed QP only | through the top-level tests |
 | Whole encoder, I and P pictures, CAVLC | built | `make test-top-encode`, `make test-top-streams` |
-| CABAC, intra 4x4, CBR and VBR, column refresh | specified, not built | none |
+| CABAC | specified, not built | `make test-top-cabac-group`, `make test-top-encode`, `make test-top-measure` (known failures) |
+| Intra 4x4, CBR and VBR, column refresh | specified, not built | none |
 | Reference model (I and P, CAVLC and CABAC) | built, CABAC without the standard's tables | `make test-model`, `make test-model-ffmpeg` |
 
 ## Measured results
@@ -160,6 +164,7 @@ per unit in `tools/README.rst`.
 |---|---|---|---|
 | Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 369.6 cycles (missed) | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
+| Entropy stage under CABAC, P frames of 640x360 at 60-cycle latency | 360 cycles per macroblock | not measured, CABAC not built (known failure) | `make test-top-measure` |
 | Search, intra and transform enables on a static scene | 20% of cycles each | integer search 37.0%, fractional search 34.4%, intra search 14.0%, transform 51.8% (three missed) | `make test-top-measure` |
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 302 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
@@ -249,11 +254,20 @@ Each line gives an open point and its reason.
     selected), but no equivalence proof has been run and both waivers are
     used. They are listed in `dv/mutants/known.tsv`. M30 is proved
     equivalent (`make prove-m30`).
-14. The test plan cases of section 3.6 are not written: the colour change
+14. The test plan cases of section 3.7 are not written: the colour change
     at equal luma and the one-sample stripes under a half-sample skip
-    vector, CABAC I_PCM at QP 0, and the two CBR cases. The top-level harness
+    vector, and the two CBR cases. The top-level harness
     runs one seed per case.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
+17. The CABAC cases of the top level fail and are listed in
+    `dv/top/known_failures.tsv`: the 13 sequence cases, because the model
+    stops on every CABAC encode until the standard's tables are entered and
+    the design codes CAVLC whatever ENTROPY_MODE says, and the two CABAC
+    measurements for the same reasons. `measure_entropy_gates` also fails
+    because no clock gate has "cavlc" or "cabac" in its instance path, so the
+    probe cannot tell the two entropy paths apart. `make
+    test-top-cases-model` reads the same list for the CABAC cases on the
+    model alone.
