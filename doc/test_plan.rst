@@ -208,9 +208,10 @@ does (clauses 9.3.1 and 9.3.3), with binarization, context selection and
 neighbour state of its own and the model's copy of the standard's tables
 (rangeTabLPS, transIdxLPS and transIdxMPS, m and n). Besides the types and
 vectors it counts the bins of every coeff_abs_level_minus1 suffix and notes
-where each I_PCM macroblock lies in its slice. Run on the model's streams
-with made-up tables in place of the standard's, it agreed with the model's
-records in every macroblock of every case below.
+where each I_PCM macroblock lies in its slice. On the model's streams of
+every case below it agrees with the model's records in every macroblock, and
+ffmpeg decodes the same streams to the model's reconstruction (``make
+test-top-cases-model``).
 
 The cases are listed in the following table. Unless stated, the memory
 answers as in section 3.3.
@@ -313,8 +314,9 @@ never opens in its own mode, and when it opens in the other.
 fail, each with its reason. The harness reports a listed case that fails as
 KNOWN and does not fail the run, and reports a listed case that passes so
 that its line can be removed. ``make test-top-cases-model`` reads the same
-list, so a CABAC case fails there as a known failure while the model cannot
-code CABAC.
+list, reports a listed case that fails on the model as KNOWN, and notes a
+listed case that passes on the model, because the list is kept for the
+design run.
 
 3.7 Cases not yet written
 -------------------------

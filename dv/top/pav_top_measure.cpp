@@ -2,6 +2,7 @@
 // pav_top_measure.cpp
 // Performance and clock gating figures of the top level
 // -----------------------------------------------------------------------------
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <map>
@@ -277,17 +278,25 @@ void test_entropy_gates(TopHarness& harness) {
   StreamCase cavlc = measure_case("measure_entropy_gates_cavlc", "pan_302x170", 2);
   StreamCase cabac = measure_case("measure_entropy_gates_cabac", "pan_302x170", 2);
   cabac.jobs       = cabac_jobs(cabac.jobs);
+  const char* paths[2] = {"cavlc", "cabac"};
+
+  // Names first, so that a missing gate is reported even if the CABAC run stops
   const std::vector<ClockGateCount> under_cavlc = run_gate_case(harness, cavlc);
+  for (const ClockGateCount& gate : under_cavlc) {
+    if (gate.path.find(".u_ec") != std::string::npos) std::printf("    entropy coder gate %s\n", gate.path.c_str());
+  }
+  for (const char* path : paths) {
+    bool found = std::any_of(under_cavlc.begin(), under_cavlc.end(),
+                             [&](const ClockGateCount& gate) { return gate.path.find(path) != std::string::npos; });
+    harness.check(found, std::string("no clock gate with \"") + path + "\" in its instance path");
+  }
   const std::vector<ClockGateCount> under_cabac = run_gate_case(harness, cabac);
 
-  const char* paths[2] = {"cavlc", "cabac"};
   for (int own = 0; own < 2; ++own) {
     const std::vector<ClockGateCount>& in_own   = own == 0 ? under_cavlc : under_cabac;
     const std::vector<ClockGateCount>& in_other = own == 0 ? under_cabac : under_cavlc;
-    bool                               found    = false;
     for (size_t index = 0; index < in_own.size() && index < in_other.size(); ++index) {
       if (in_own[index].path.find(paths[own]) == std::string::npos) continue;
-      found = true;
       std::printf("    %-48s enabled in %llu cycles under %s, %llu under %s\n", in_own[index].path.c_str(),
                   static_cast<unsigned long long>(in_own[index].enabled), paths[own],
                   static_cast<unsigned long long>(in_other[index].enabled), paths[1 - own]);
@@ -297,11 +306,6 @@ void test_entropy_gates(TopHarness& harness) {
                     in_own[index].path + " enabled in " + std::to_string(in_other[index].enabled) +
                         " cycles under " + paths[1 - own]);
     }
-    harness.check(found, std::string("no clock gate with \"") + paths[own] + "\" in its instance path");
-  }
-  for (const ClockGateCount& gate : under_cabac) {
-    if (gate.path.find(".u_ec") == std::string::npos) continue;
-    std::printf("    entropy coder gate %s\n", gate.path.c_str());
   }
 }
 

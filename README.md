@@ -262,11 +262,10 @@ Each line gives an open point and its reason.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
 17. The CABAC cases of the top level fail and are listed in
-    `dv/top/known_failures.tsv`: the 13 sequence cases, because the model
-    stops on every CABAC encode until the standard's tables are entered and
-    the design codes CAVLC whatever ENTROPY_MODE says, and the two CABAC
-    measurements for the same reasons. `measure_entropy_gates` also fails
-    because no clock gate has "cavlc" or "cabac" in its instance path, so the
-    probe cannot tell the two entropy paths apart. `make
-    test-top-cases-model` reads the same list for the CABAC cases on the
-    model alone.
+    `dv/top/known_failures.tsv`, because the design does not code CABAC
+    yet. The entropy coder's checker stops the run when the first frame with
+    ENTROPY_MODE 1 starts. The model's streams of the same cases pass `make
+    test-top-cases-model`, which reads the same list. `measure_entropy_gates`
+    also fails because the entropy coder has one clock gate and no gate has
+    "cavlc" or "cabac" in its instance path, so the probe cannot tell the two
+    entropy paths apart.
