@@ -268,7 +268,7 @@ prediction of chroma is then the opposite colour, which gives the largest
 chroma DC levels that QP 51 allows. The sequence pcmpatch_128x96 is a
 low-contrast texture that moves by 1.5 samples per frame, with uniform noise
 in every fifth macroblock (where 3 x column + row + frame is 2 modulo 5).
-The noise macroblocks exceed IPCM_LIMIT in every mode, while at QP 26 their
+Under CABAC at QP 26 the noise macroblocks exceed IPCM_LIMIT, while their
 neighbours stay well below it.
 
 The condition of cabac_ipcm_bound_qp0 is measured on the model. Macroblock 0
