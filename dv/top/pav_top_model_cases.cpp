@@ -109,6 +109,12 @@ int main(int argc, char** argv) {
     entry.jobs  = sequence_jobs(sequence, sequence[0] == 'r' ? 5 : 6);
     cases.push_back(entry);
   }
+  StreamCase cabac;
+  cabac.name  = "measure_cabac_rotate_640x360";
+  cabac.group = "measure";
+  cabac.jobs  = sequence_jobs("rotate_640x360", 5);
+  for (JobSpec& job : cabac.jobs) job.coding |= pav_regs::coding(1, 0, 0, 0, 0);
+  cases.push_back(cabac);
   for (const StreamCase& entry : cases) {
     std::printf("  run  %s\n", entry.name.c_str());
     std::vector<std::string> errors;
