@@ -121,6 +121,7 @@ module pav_top #(
   pav_ime_out_if u_ime_out_if ();
   pav_s2_out_if u_s2_out_if ();
   pav_line_rd_if u_line_if ();
+  pav_mode_rd_if u_mode_if ();
   pav_decision_if u_decision_if ();
   pav_pred_if u_pred_if ();
   pav_recon_if u_recon_if ();
@@ -279,14 +280,15 @@ module pav_top #(
   );
 
   pav_intra u_intra (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .frame  (u_frame_if.unit),
-      .stage  (u_stage_intra.unit),
-      .src    (u_src_intra.reader),
-      .line   (u_line_if.reader),
-      .ime_out(u_ime_out_if.consumer),
-      .out    (u_s2_out_if.intra_producer)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .frame    (u_frame_if.unit),
+      .stage    (u_stage_intra.unit),
+      .src      (u_src_intra.reader),
+      .line     (u_line_if.reader),
+      .top_modes(u_mode_if.reader),
+      .ime_out  (u_ime_out_if.consumer),
+      .out      (u_s2_out_if.intra_producer)
   );
 
   // ---------------------------------------------------------------------------
@@ -322,16 +324,17 @@ module pav_top #(
   pav_tq #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_tq (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .frame   (u_frame_if.unit),
-      .stage   (u_stage_tq.unit),
-      .src     (u_src_tq.reader),
-      .decision(u_decision_if.tq),
-      .pred    (u_pred_if.tq),
-      .line    (u_line_if.buffer),
-      .recon   (u_recon_if.tq),
-      .syntax  (u_syntax_if.s3)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .frame    (u_frame_if.unit),
+      .stage    (u_stage_tq.unit),
+      .src      (u_src_tq.reader),
+      .decision (u_decision_if.tq),
+      .pred     (u_pred_if.tq),
+      .line     (u_line_if.buffer),
+      .top_modes(u_mode_if.buffer),
+      .recon    (u_recon_if.tq),
+      .syntax   (u_syntax_if.s3)
   );
 
   // ---------------------------------------------------------------------------
