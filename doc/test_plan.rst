@@ -267,9 +267,9 @@ cabac_far_off_edges          edges_352x288 at QP 16, blocks predicted from wholl
                              picture edge
 cabac_early_skip_then_intra  skipintra_320x192 at QP_I 12, reads of 0 to 60 cycles and 30%
                              back-pressure, an early-skip macroblock followed by an intra one
-cabac_qp0_escape             mandelbrot_352x288 at QP 0 with IPCM_LIMIT 65535, an IDR and a P
-                             picture each with a coeff_abs_level_minus1 suffix of at least 19
-                             bins (levels of 526 and more)
+cabac_qp0_escape             checker_96x64 at QP 0 with IPCM_LIMIT 65535, an IDR and a P
+                             picture each with a coeff_abs_level_minus1 suffix of at least 21
+                             bins (levels of 1,038 and more)
 cabac_qp51_escape            checker_96x64 at QP 51, an IDR and a P picture each with a suffix
                              of at least 9 bins (levels of 30 and more)
 cabac_ipcm_mid_slice         pcmpatch_128x96 at QP 26 and 28, an IDR and a P picture each with
@@ -292,7 +292,7 @@ checker_96x64 is a checkerboard of black and white macroblocks whose Cb and
 Cr take the opposite extremes (0 and 255), and its chroma checkerboard is
 inverted in every frame while the luma stays. Every intra and inter
 prediction of chroma is then the opposite colour, which gives the largest
-chroma DC levels that QP 51 allows. The sequence pcmpatch_128x96 is a
+chroma DC levels that the QP allows. The sequence pcmpatch_128x96 is a
 low-contrast texture that moves by 1.5 samples per frame, with uniform noise
 in every fifth macroblock (where 3 x column + row + frame is 2 modulo 5).
 Under CABAC at QP 26 the noise macroblocks exceed IPCM_LIMIT, while their

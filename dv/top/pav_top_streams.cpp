@@ -164,12 +164,12 @@ void add_cabac_cases(std::vector<StreamCase>& cases) {
   skip.stall_percent         = 30;
   cases.push_back(skip);
 
-  // The highest IPCM_LIMIT keeps the textured macroblocks out of I_PCM, so
-  // their levels of several thousand are coded
-  std::vector<JobSpec> fine = with_cabac(with_qp(sequence_jobs("mandelbrot_352x288", 2), qp(0, 0, 0, 51)));
+  // The highest IPCM_LIMIT keeps every macroblock out of I_PCM, so levels of
+  // several thousand are coded
+  std::vector<JobSpec> fine = with_cabac(with_qp(sequence_jobs("checker_96x64", 3), qp(0, 0, 0, 51)));
   for (JobSpec& job : fine) job.ipcm_limit = 0xFFFF;
   StreamCase qp0 = make_case("cabac_qp0_escape", "cabac", fine);
-  qp0.needs.long_suffix_bins = 19;
+  qp0.needs.long_suffix_bins = 21;
   cases.push_back(qp0);
 
   StreamCase qp51 = make_case("cabac_qp51_escape", "cabac",
