@@ -146,8 +146,8 @@ The findings are listed in the following table.
      - Under CABAC the I_PCM decision uses a stated upper bound on the CABAC
        length (encoder specification, section 7.5).
      - cabac_ipcm_bound_qp0 of make test-top-streams codes a QP 0 picture
-       whose macroblock 0 has a CAVLC length of 1,650 bits and a CABAC bound
-       of 11,252 bits against IPCM_LIMIT 3,200, shown on the model, and
+       whose macroblock 0 has a CAVLC length of 1,588 bits and a CABAC bound
+       of 10,361 bits against IPCM_LIMIT 3,200, shown on the model, and
        requires it to be I_PCM and the stream to equal the model's.
        cabac_ipcm_mid_slice and cabac_encode_ipcm_128x96 (make
        test-top-encode, both bus widths) place I_PCM macroblocks in

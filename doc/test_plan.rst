@@ -302,7 +302,7 @@ The condition of cabac_ipcm_bound_qp0 is measured on the model. Macroblock 0
 of the IDR picture has no neighbour, so its inputs do not depend on the
 entropy mode, and the harness codes the first picture a second time with
 ENTROPY_MODE 0 to read its CAVLC length. With the sequence as written, that
-macroblock has a CAVLC length of 1,650 bits and a CABAC bound of 11,252 bits
+macroblock has a CAVLC length of 1,588 bits and a CABAC bound of 10,361 bits
 against the limit of 3,200, as ``make test-top-cases-model`` prints. The
 suffix conditions are counted by the parser on the stream, which must equal
 the model's.
