@@ -50,6 +50,10 @@ constexpr int kLuma4x4               = 2;
 constexpr int kChromaDc              = 3;
 constexpr int kChromaAc              = 4;
 
+// Position of each luma4x4BlkIdx in 4x4 blocks
+constexpr int kBlockColumn[16] = {0, 1, 0, 1, 2, 3, 2, 3, 0, 1, 0, 1, 2, 3, 2, 3};
+constexpr int kBlockRow[16]    = {0, 0, 1, 1, 0, 0, 1, 1, 2, 2, 3, 3, 2, 2, 3, 3};
+
 // -----------------------------------------------------------------------------
 // Arithmetic decoder, clause 9.3.3.2
 // -----------------------------------------------------------------------------
@@ -167,6 +171,7 @@ struct MbState {
   uint16_t mvd_y[16]       = {};
   int16_t  mv_x[16]        = {};
   int16_t  mv_y[16]        = {};
+  uint8_t  intra4_modes[16] = {};  // raster order, I_NxN only
 };
 
 // -----------------------------------------------------------------------------
@@ -385,16 +390,79 @@ class SliceData {
       current.cbp_chroma = chroma;
     }
 
-    if (current.intra_nxn) {
-      for (int block = 0; block < 16; ++block) {
-        if (engine_.decision(kPrevIntraFlag) != 0) continue;
-        for (int bit = 0; bit < 3; ++bit) engine_.decision(kRemIntraMode);
-      }
-    }
+    if (current.intra_nxn) intra4x4_modes();
     chroma_mode();
     if (current.intra_nxn) coded_block_pattern();
     residual_layer();
     finish(current.intra_nxn ? ParsedType::kIntra4x4 : ParsedType::kIntra16x16);
+  }
+
+  // Neighbour of block (x, y) for the mode prediction, with its mode where it
+  // is an intra 4x4 block
+  ModeSource mode_source(int x, int y, int& mode) const {
+    int            block = 0;
+    const MbState* owner = block_owner(x, y, 4, block);
+    if (owner == &state_[current_]) {
+      mode = owner->intra4_modes[block];
+      return ModeSource::kInside;
+    }
+    if (owner == nullptr) return ModeSource::kUnavailable;
+    if (owner->intra_nxn) {
+      mode = owner->intra4_modes[block];
+      return ModeSource::kIntra4x4;
+    }
+    return owner->intra ? ModeSource::kOtherIntra : ModeSource::kInter;
+  }
+
+  // Intra4x4PredMode of clause 8.3.1.1, blocks in decoding order.
+  // rem_intra4x4_pred_mode is a fixed-length code, least significant bin first.
+  void intra4x4_modes() {
+    MbState&          current = here();
+    ParsedMacroblock& parsed  = picture_.macroblocks[current_];
+    for (int index = 0; index < 16; ++index) {
+      const int       x     = kBlockColumn[index];
+      const int       y     = kBlockRow[index];
+      ParsedIntra4x4& block = parsed.intra4[4 * y + x];
+      block.flag            = engine_.decision(kPrevIntraFlag) != 0;
+      if (!block.flag) {
+        int remainder = 0;
+        for (int bit = 0; bit < 3; ++bit) remainder |= engine_.decision(kRemIntraMode) << bit;
+        block.remainder = static_cast<uint8_t>(remainder);
+      }
+
+      int mode_a     = 2;
+      int mode_b     = 2;
+      block.source_a = mode_source(x - 1, y, mode_a);
+      block.source_b = mode_source(x, y - 1, mode_b);
+      bool dc_predicted = block.source_a == ModeSource::kUnavailable || block.source_b == ModeSource::kUnavailable ||
+                          (setup_.constrained_intra_pred &&
+                           (block.source_a == ModeSource::kInter || block.source_b == ModeSource::kInter));
+      bool intra4_a = block.source_a == ModeSource::kInside || block.source_a == ModeSource::kIntra4x4;
+      bool intra4_b = block.source_b == ModeSource::kInside || block.source_b == ModeSource::kIntra4x4;
+      if (dc_predicted || !intra4_a) mode_a = 2;
+      if (dc_predicted || !intra4_b) mode_b = 2;
+
+      int predicted   = std::min(mode_a, mode_b);
+      int mode        = block.flag ? predicted : block.remainder < predicted ? block.remainder : block.remainder + 1;
+      block.predicted = static_cast<uint8_t>(predicted);
+      block.mode      = static_cast<uint8_t>(mode);
+      current.intra4_modes[4 * y + x] = static_cast<uint8_t>(mode);
+      check_samples(index, mode);
+    }
+  }
+
+  // Samples that mode needs of clause 8.3.1.2, against the picture edges
+  void check_samples(int index, int mode) const {
+    const int  x          = kBlockColumn[index];
+    const int  y          = kBlockRow[index];
+    const bool left       = x > 0 || column() > 0;
+    const bool top        = y > 0 || row() > 0;
+    const bool needs_top  = mode == 0 || mode == 3 || mode == 7 || mode == 4 || mode == 5 || mode == 6;
+    const bool needs_left = mode == 1 || mode == 8 || mode == 4 || mode == 5 || mode == 6;
+    if ((needs_top && !top) || (needs_left && !left)) {
+      throw CabacError("Intra4x4PredMode " + std::to_string(mode) + " of block " + std::to_string(index) +
+                       " needs samples outside the picture");
+    }
   }
 
   void pcm() {

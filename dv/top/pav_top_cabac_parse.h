@@ -16,9 +16,10 @@ namespace pav_top {
 
 // Slice settings that the slice data depends on
 struct CabacSliceSetup {
-  int slice_qp  = 26;
-  int init_type = 0;  // 0 for I slices, 1 + cabac_init_idc for P slices
-  int ref_count = 1;
+  int  slice_qp               = 26;
+  int  init_type              = 0;  // 0 for I slices, 1 + cabac_init_idc for P slices
+  int  ref_count              = 1;
+  bool constrained_intra_pred = false;
 };
 
 // Parses the slice data of one CABAC slice from bit position of the RBSP, as a

@@ -2,13 +2,16 @@
 // pav_top_model_cases.cpp
 // Top-level sequence cases run on the model alone
 // -----------------------------------------------------------------------------
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <exception>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
+#include "pav_top_cover.h"
 #include "pav_top_known.h"
 #include "pav_top_streams.h"
 
@@ -58,12 +61,14 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
     frames[index].bytes = &results[index].bytes;
   }
 
+  std::set<std::string>      cover_hit;
   std::vector<ParsedPicture> parsed;
   for (const std::string& line :
-       check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x, &parsed)) {
+       check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x, cover_hit, &parsed)) {
     errors.push_back(line);
   }
   for (const std::string& line : unmet_needs(entry.needs, results, coded_jobs)) errors.push_back(line);
+  for (const std::string& line : unmet_cover(entry.needs, cover_hit)) errors.push_back(line);
   for (const std::string& line : unmet_stream_needs(entry.needs, parsed)) errors.push_back(line);
 
   // Macroblock types of the P pictures, to show what each case exercises
@@ -84,15 +89,30 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
   std::printf("    %zu P macroblocks: %zu early skip, %zu P_Skip, %zu I_16x16, %zu I_NxN; %zu I_NxN and "
               "%zu I_PCM in all\n",
               total, early, skip, intra, intra4, intra4_all, pcm);
+  if (!entry.needs.cover.empty()) {
+    std::printf("    %zu of %zu cover points hit\n", entry.needs.cover.size() - unmet_cover(entry.needs, cover_hit).size(),
+                entry.needs.cover.size());
+  }
   return errors;
 }
 
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::string folder     = argc > 1 ? argv[1] : "build/top/model_cases";
-  std::string known_path = argc > 2 ? argv[2] : "dv/top/known_failures.tsv";
-  int         range      = 64;
+  std::string           folder     = argc > 1 ? argv[1] : "build/top/model_cases";
+  std::string           known_path = "dv/top/known_failures.tsv";
+  int                   range      = 64;
+  std::set<std::string> selected;
+
+  // Further arguments select cases by name
+  for (int index = 2; index < argc; ++index) {
+    std::string argument = argv[index];
+    if (argument == "--known-failures" && index + 1 < argc) {
+      known_path = argv[++index];
+    } else {
+      selected.insert(argument);
+    }
+  }
 
   // The design harness's list, for cases the model cannot code yet
   std::map<std::string, std::string> known;
@@ -118,7 +138,20 @@ int main(int argc, char** argv) {
   cabac.jobs  = sequence_jobs("rotate_640x360", 5);
   for (JobSpec& job : cabac.jobs) job.coding |= pav_regs::coding(1, 0, 0, 0, 0);
   cases.push_back(cabac);
+
+  // Every cover point must be needed by some case
+  std::set<std::string> needed;
+  for (const StreamCase& entry : cases) needed.insert(entry.needs.cover.begin(), entry.needs.cover.end());
+  for (const std::string& point : intra4x4_cover_points()) {
+    if (needed.count(point) != 0) continue;
+    std::printf("  fail cover point %s is needed by no case\n", point.c_str());
+    failed.push_back(point);
+  }
+
+  size_t count = 0;
   for (const StreamCase& entry : cases) {
+    if (!selected.empty() && selected.count(entry.name) == 0) continue;
+    ++count;
     std::printf("  run  %s\n", entry.name.c_str());
     std::vector<std::string> errors;
     try {
@@ -143,8 +176,12 @@ int main(int argc, char** argv) {
   std::string known_text;
   for (const std::string& name : known_failed) known_text += " " + name;
   if (!known_failed.empty()) std::printf("KNOWN top cases on the model:%s\n", known_text.c_str());
+  if (!selected.empty() && count != selected.size()) {
+    std::printf("  fail an argument names no case\n");
+    failed.push_back("selection");
+  }
   if (failed.empty()) {
-    std::printf("PASS top cases on the model, %zu cases, %zu known failures\n", cases.size(), known_failed.size());
+    std::printf("PASS top cases on the model, %zu cases, %zu known failures\n", count, known_failed.size());
     return 0;
   }
   std::string list;

@@ -473,9 +473,10 @@ void StreamRunner::check(const std::string& stem) {
   }
   harness_.check(next_result == results_.size(), "more status records than jobs");
 
+  std::set<std::string>      cover_hit;
   std::vector<ParsedPicture> parsed;
   for (const std::string& line :
-       check_decoded_runs(frames, coded_jobs, stem, static_cast<int>(kSearchRangeX), &parsed)) {
+       check_decoded_runs(frames, coded_jobs, stem, static_cast<int>(kSearchRangeX), cover_hit, &parsed)) {
     harness_.check(false, line);
   }
   for (const std::string& line : unmet_needs(case_.needs, model_frames_, coded_jobs)) {
@@ -484,6 +485,7 @@ void StreamRunner::check(const std::string& stem) {
   for (const std::string& line : unmet_stream_needs(case_.needs, parsed)) {
     harness_.check(false, "stimulus: " + line);
   }
+  for (const std::string& line : unmet_cover(case_.needs, cover_hit)) harness_.check(false, line);
   check_events();
 }
 

@@ -6,6 +6,7 @@
 #define PAV_TOP_STREAMS_H
 
 #include <cstdint>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -50,6 +51,8 @@ struct CaseNeeds {
   bool ipcm         = false;  // some macroblock is I_PCM
   bool far_off      = false;  // blocks predicted from wholly outside every edge
   bool skip_then_intra = false;  // an early-skip macroblock followed by an intra one
+  // Intra 4x4 cover points that the parse of the case's own stream must hit
+  std::vector<std::string> cover;
 
   // Measured on the stream by the harness's own parser
   int  long_suffix_bins = 0;      // an IDR and a P picture each hold a coeff_abs_level_minus1
@@ -153,12 +156,17 @@ struct CodedFrame {
 // Splits the frames into runs that start at an IDR picture and hold no abort,
 // reset or size change, decodes each run and compares every picture with the
 // model's reconstruction and the design's. Each run is also parsed down to its
-// coded vectors, which must stay in range. Returns one line per error. The
-// parsed pictures of every run that parses are appended to parsed, if given.
+// coded vectors and intra 4x4 modes, and the vectors must stay in range. The
+// intra 4x4 cover points of the parsed pictures are added to cover_hit, and
+// the parsed pictures of every run that parses are appended to parsed_runs,
+// if given. Returns one line per error.
 std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frames,
                                             const std::vector<JobSpec>& jobs, const std::string& stem,
-                                            int search_range_x,
+                                            int search_range_x, std::set<std::string>& cover_hit,
                                             std::vector<ParsedPicture>* parsed_runs = nullptr);
+
+// One line per cover point that the case needs and its stream did not hit
+std::vector<std::string> unmet_cover(const CaseNeeds& needs, const std::set<std::string>& cover_hit);
 
 // Frame type, number and QP fields of a status record against the model
 int model_frame_type(const pav_model::FrameResult& frame);
