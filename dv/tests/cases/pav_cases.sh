@@ -61,6 +61,9 @@ case $name in
   directions_208x96)   synth directions --width 208 --height 96 --frames 3 --seed 21 \
                          --pan-x 2 --pan-y 1 ;;
   text_184x58)         synth text --width 184 --height 58 --frames 2 --seed 23 --pan-y 4 ;;
+  colour_256x144)      synth colour --width 256 --height 144 --frames 3 --seed 37 ;;
+  stripes_256x144)     synth stripes --width 256 --height 144 --frames 3 --seed 41 \
+                         --pan-x -1.5 --pan-y -1.5 ;;
   checker_96x64)       synth checker --width 96 --height 64 --frames 3 ;;
   pcmpatch_128x96)     synth noisepatch --width 128 --height 96 --frames 3 --seed 19 --pan-x 1.5 ;;
   pan_320x240)         synth camera --width 320 --height 240 --frames 60 --seed 19 \
