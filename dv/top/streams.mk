@@ -7,7 +7,7 @@ CASES_OUT      := $(BUILD)/cases
 STREAM_CASES   := testsrc_352x288 testsrc2_640x360 testsrc2_1920x1080 smptebars_250x134 \
                   smptebars_640x360 mandelbrot_352x288 pan_352x288 pan_302x170 rotate_640x360 \
                   edges_352x288 skipintra_320x192 noise_64x48 directions_208x96 text_184x58 \
-                  colour_256x144 stripes_256x144 checker_96x64 pcmpatch_128x96
+                  colour_256x144 stripes_256x144 pan_320x240 checker_96x64 pcmpatch_128x96
 STREAM_FILES   := $(addprefix $(CASES_OUT)/,$(addsuffix .nv12,$(STREAM_CASES)))
 STREAM_CPP     := dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp dv/top/pav_top_cabac_parse.cpp \
                   dv/top/pav_top_cover.cpp \
@@ -22,7 +22,7 @@ STREAM_RUN     := $(STREAM_BIN) --seed 1 $(TOP_TB_RUN) +verilator+seed+1
 MODEL_CASES    := $(TOP_TB_BUILD)/model_cases
 
 .PHONY: test-top-cases-model test-top-streams test-top-stream-group test-top-corner-group \
-        test-top-robust-group test-top-intra4-group test-top-cabac-group \
+        test-top-robust-group test-top-intra4-group test-top-cabac-group test-top-rate \
         test-top-measure
 .PHONY: test-top-corner-group-seed2 test-top-robust-group-seed2 test-top-seeds
 
@@ -88,6 +88,11 @@ test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-gr
 
 # Sequences of the CABAC cases in the encode group
 test-top-encode: $(CASES_OUT)/pan_302x170.nv12 $(CASES_OUT)/pcmpatch_128x96.nv12
+
+# CBR and column refresh on the design, with the CPB and one-second window
+# checks of the rate cases
+test-top-rate: $(STREAM_BIN) $(STREAM_FILES)
+	$(STREAM_RUN) --group rate
 
 # Figures against the requirements' targets, each printed as a FIGURE line
 test-top-measure: $(STREAM_BIN) $(STREAM_FILES)

@@ -1,0 +1,409 @@
+// -----------------------------------------------------------------------------
+// pav_rc_tb.sv
+// Rate control testbench against the model arithmetic
+// -----------------------------------------------------------------------------
+
+module pav_rc_tb
+  import pav_pkg::*;
+#(
+    parameter int PICTURES = 600,
+    parameter int SEED = 1
+);
+
+  localparam int WATCHDOG_CYCLES = 20_000_000;
+  localparam int ANSWER_TIMEOUT = 200;
+  localparam int DELAY = 8;
+
+  // ---------------------------------------------------------------------------
+  // Reference
+  // ---------------------------------------------------------------------------
+
+  import "DPI-C" function void pav_rc_ref_reset();
+  import "DPI-C" function int pav_rc_ref_capped();
+  import "DPI-C" function int pav_rc_ref_full();
+  import "DPI-C" function int pav_rc_ref_request(
+    input int      idr,
+    input int      mode,
+    input int      frame_rate,
+    input int      bound,
+    input longint  bitrate,
+    input longint  cpb_size,
+    input int      qp_i,
+    input int      qp_p,
+    input int      qp_min,
+    input int      qp_max
+  );
+  import "DPI-C" function void pav_rc_ref_begin(
+    input int width_mbs,
+    input int height_mbs,
+    input int refresh_enable
+  );
+  import "DPI-C" function int pav_rc_ref_mb(
+    input int     index,
+    input longint spent
+  );
+  import "DPI-C" function longint pav_rc_ref_end(
+    input longint size,
+    input int     skipped
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and the unit
+  // ---------------------------------------------------------------------------
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  int     errors;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL pav_rc_tb: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  pav_frame_if frame ();
+  pav_rc_if rc ();
+
+  pav_rc dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .frame(frame.unit),
+      .rc   (rc.rc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------------
+
+  task automatic idle_inputs();
+    rc.frame_qp_req     = 1'b0;
+    rc.frame_bits_valid = 1'b0;
+    rc.mb_bits_valid    = 1'b0;
+    rc.mb_qp_req        = 1'b0;
+    frame.frame_start   = 1'b0;
+    frame.abort         = 1'b0;
+    frame.frame_active  = 1'b0;
+  endtask
+
+  // Waits at most ANSWER_TIMEOUT cycles for an answer of the unit
+  `define PAV_RC_WAIT(SIGNAL, WHAT) \
+    begin \
+      int waited; \
+      waited = 0; \
+      while (!(SIGNAL)) begin \
+        @(negedge clk); \
+        waited++; \
+        if (waited > ANSWER_TIMEOUT) begin \
+          $display("FAIL pav_rc_tb: no %s after %0d cycles", WHAT, waited); \
+          $finish; \
+        end \
+      end \
+    end
+
+  function automatic int pick(input int low, input int high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pictures
+  // ---------------------------------------------------------------------------
+
+  coding_cfg_t coding;
+  int          width_mbs;
+  int          height_mbs;
+  longint      bits_after[];
+  int          pushed;
+  int          checked_mbs;
+  int          filler_pictures;
+  int          raised_mbs;
+  int          lowered_mbs;
+  int          forced_intra_mbs;
+
+  task automatic new_config(input bit first);
+    int rate_kind;
+    rate_kind = pick(0, 9);
+    coding.rc_mode = rc_mode_e'(rate_kind < 2 ? 0 : rate_kind < 7 ? 1 : 2);
+    rate_kind = pick(0, 5);
+    coding.rc_frame_rate = 8'(rate_kind < 3 ? pick(1, 8) : rate_kind == 3 ? 255 : pick(9, 40));
+    coding.rc_bitrate    = 32'(pick(20_000, 4_000_000));
+    if (pick(0, 9) == 0) coding.rc_bitrate = 32'hffff_0000 + 32'(pick(0, 65535));
+    coding.rc_cpb_size   = 32'(longint'(coding.rc_bitrate) * pick(1, 40) / 8);
+    if (pick(0, 2) == 0) begin
+      coding.rc_cpb_size = 32'(longint'(coding.rc_bitrate) * pick(2, 6) /
+                               (2 * longint'(coding.rc_frame_rate)));
+    end
+    if (coding.rc_cpb_size == 0) coding.rc_cpb_size = 1;
+    coding.mb_qp_bound = 4'(pick(0, 6));
+    coding.qp_min      = 6'(pick(0, 30));
+    coding.qp_max      = 6'(pick(int'(coding.qp_min), 51));
+    coding.qp_i        = 6'(pick(0, 51));
+    coding.qp_p        = 6'(pick(0, 51));
+    if (first || pick(0, 2) == 0) begin
+      width_mbs  = pick(1, 22);
+      height_mbs = pick(1, 18);
+    end
+  endtask
+
+  task automatic run_picture(input bit idr);
+    int     expected_qp;
+    logic [QP_W-1:0] frame_qp;
+    int     expected_mb;
+    longint expected_filler;
+    longint spent;
+    longint size;
+    int     per_mb;
+    int     count;
+    int     skipped;
+
+    // Frame QP
+    coding.refresh_enable = 1'(pick(0, 2) != 0);
+    if (pick(0, 7) == 0) begin
+      coding.qp_min = 6'(pick(0, 30));
+      coding.qp_max = 6'(pick(int'(coding.qp_min), 51));
+    end
+    expected_qp = pav_rc_ref_request(int'(idr), int'(coding.rc_mode), int'(coding.rc_frame_rate),
+                                     int'(coding.mb_qp_bound), longint'(coding.rc_bitrate),
+                                     longint'(coding.rc_cpb_size), int'(coding.qp_i),
+                                     int'(coding.qp_p), int'(coding.qp_min),
+                                     int'(coding.qp_max));
+    rc.frame_type   = idr ? FRAME_IDR : FRAME_P;
+    rc.coding       = coding;
+    rc.frame_qp_req = 1'b1;
+    @(negedge clk);
+    rc.frame_qp_req = 1'b0;
+    `PAV_RC_WAIT(rc.frame_qp_valid, "frame QP")
+    frame_qp = rc.frame_qp;
+    @(negedge clk);
+    rc.coding = '0;
+    if (int'(frame_qp) != expected_qp) begin
+      $display("ERROR frame QP %0d, expected %0d (mode %0d)", frame_qp, expected_qp,
+               coding.rc_mode);
+      errors++;
+    end
+    repeat (pick(1, 5)) @(negedge clk);
+
+    // Frame start
+    frame.cfg                     = '0;
+    frame.cfg.coding              = coding;
+    frame.cfg.frame_type          = idr ? FRAME_IDR : FRAME_P;
+    frame.cfg.frame_qp            = frame_qp;
+    frame.cfg.width_mbs           = (MB_X_W + 1)'(width_mbs);
+    frame.cfg.height_mbs          = (MB_Y_W + 1)'(height_mbs);
+    frame.frame_start             = 1'b1;
+    frame.frame_active            = 1'b1;
+    pav_rc_ref_begin(width_mbs, height_mbs, int'(coding.refresh_enable));
+    @(negedge clk);
+    frame.frame_start = 1'b0;
+
+    // Macroblocks with bits(k) pushed D behind, sometimes early
+    count  = width_mbs * height_mbs;
+    bits_after = new[count];
+    per_mb = int'(longint'(coding.rc_bitrate) / (longint'(coding.rc_frame_rate) * count));
+    // Sizes follow the QP roughly, as coded pictures do
+    per_mb = per_mb * pick(2, 14) / 8;
+    if (frame_qp < 24) per_mb = per_mb * 2;
+    if (frame_qp > 36) per_mb = per_mb / 2;
+    if (idr) per_mb = per_mb * 3;
+    // Scenes of large and small pictures drive the buffer to both ends
+    per_mb = per_mb * scene / 4;
+    if (per_mb > 4000) per_mb = 4000;
+    spent  = 0;
+    pushed = 0;
+    for (int n = 0; n < count; n++) begin
+      while (pushed <= n - DELAY || (pushed < n && pick(0, 3) == 0)) begin
+        rc.mb_bits_valid = 1'b1;
+        rc.mb_bits       = BITS_W'(bits_after[pushed]);
+        @(negedge clk);
+        rc.mb_bits_valid = 1'b0;
+        pushed++;
+      end
+      rc.mb_qp_pos       = '0;
+      rc.mb_qp_pos.index = MB_INDEX_W'(n);
+      rc.mb_qp_pos.x     = MB_X_W'(n % width_mbs);
+      rc.mb_qp_pos.y     = MB_Y_W'(n / width_mbs);
+      rc.mb_qp_req       = 1'b1;
+      expected_mb = pav_rc_ref_mb(n, n >= DELAY ? bits_after[n-DELAY] : 0);
+      @(negedge clk);
+      rc.mb_qp_req = 1'b0;
+      `PAV_RC_WAIT(rc.mb_qp_valid, "macroblock QP")
+      if (int'(rc.mb_qp) != (expected_mb & 255) ||
+          int'(rc.mb_force_intra) != ((expected_mb >> 8) & 1) || rc.mb_forced) begin
+        $display("ERROR macroblock %0d: QP %0d intra %0d forced %0d, expected QP %0d intra %0d",
+                 n, rc.mb_qp, rc.mb_force_intra, rc.mb_forced, expected_mb & 255,
+                 (expected_mb >> 8) & 1);
+        errors++;
+      end
+      checked_mbs++;
+      if (int'(rc.mb_qp) > int'(frame.cfg.frame_qp)) raised_mbs++;
+      if (int'(rc.mb_qp) < int'(frame.cfg.frame_qp)) lowered_mbs++;
+      if (rc.mb_force_intra) forced_intra_mbs++;
+      spent += pick(0, 2 * per_mb + 1);
+      if (pick(0, 40) == 0) spent += pick(0, 20 * per_mb + 1);
+      bits_after[n] = spent;
+    end
+    while (pushed < count) begin
+      rc.mb_bits_valid = 1'b1;
+      rc.mb_bits       = BITS_W'(bits_after[pushed]);
+      @(negedge clk);
+      rc.mb_bits_valid = 1'b0;
+      pushed++;
+    end
+
+    // Access unit size, then filler in CBR
+    size = 8 * ((spent + pick(0, 7)) / 8 + pick(8, 60));
+    if (pick(0, 30) == 0) size = 8 * pick(1, 20);
+    skipped = pick(0, 3) == 0 ? pick(count / 2, count) : pick(0, count / 2);
+    expected_filler = pav_rc_ref_end(size, skipped);
+    rc.frame_bits_valid = 1'b1;
+    rc.frame_bits       = BITS_W'(size);
+    rc.frame_skipped    = (MB_INDEX_W + 1)'(skipped);
+    @(negedge clk);
+    rc.frame_bits_valid = 1'b0;
+    if (coding.rc_mode == RC_CBR) begin
+      `PAV_RC_WAIT(rc.filler_valid, "filler")
+      if (longint'(rc.filler_bytes) != expected_filler) begin
+        $display("ERROR filler %0d bytes, expected %0d", rc.filler_bytes, expected_filler);
+        errors++;
+      end
+      if (expected_filler != 0) filler_pictures++;
+    end
+    repeat (pick(1, 30)) @(negedge clk);
+    frame.frame_active = 1'b0;
+
+    // The unit's clock stops once its update is done
+    repeat (200) @(negedge clk);
+    idle_edges = 0;
+    repeat (20) @(negedge clk);
+    if (idle_edges != 0) begin
+      $display("ERROR unit clock ran %0d times while idle", idle_edges);
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Corners reached
+  // ---------------------------------------------------------------------------
+
+  int idr_raised;
+  int idle_edges;
+  int filler_capped;
+  int window_capped;
+  int skip_held;
+
+  initial begin
+    idr_raised    = 0;
+    idle_edges    = 0;
+    filler_capped = 0;
+    window_capped = 0;
+    skip_held     = 0;
+  end
+
+  always @(posedge dut.clk_unit) begin
+    idle_edges++;
+    if (rst_n) begin
+      if (dut.u_pav_rc_chk.raise_answer && dut.u_frame.raise != '0) idr_raised++;
+      if (dut.u_pav_rc_chk.filler_capped) filler_capped++;
+      if (dut.u_pav_rc_chk.window_capped) window_capped++;
+      if (dut.u_pav_rc_chk.skip_held) skip_held++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  int rate_pictures;
+  int scene;
+  int cbr_pictures;
+
+  initial begin
+    bit idr;
+    void'($urandom(SEED));
+    errors           = 0;
+    checked_mbs      = 0;
+    filler_pictures  = 0;
+    raised_mbs       = 0;
+    lowered_mbs      = 0;
+    forced_intra_mbs = 0;
+    rate_pictures    = 0;
+    scene            = 4;
+    cbr_pictures     = 0;
+    coding           = '0;
+    rc.coding        = '0;
+    rc.frame_type    = FRAME_IDR;
+    rc.frame_bits    = '0;
+    rc.frame_skipped = '0;
+    rc.mb_bits       = '0;
+    rc.mb_qp_pos     = '0;
+    frame.cfg        = '0;
+    idle_inputs();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    pav_rc_ref_reset();
+
+    // No work after reset, so the unit clock stops at once
+    @(negedge clk);
+    idle_edges = 0;
+    repeat (20) @(negedge clk);
+    if (idle_edges != 0) begin
+      $display("ERROR unit clock ran %0d times after reset without work", idle_edges);
+      errors++;
+    end
+    new_config(1'b1);
+    idr = 1'b1;
+    for (int picture = 0; picture < PICTURES; picture++) begin
+      if (coding.rc_mode != RC_FIXED_QP) rate_pictures++;
+      if (coding.rc_mode == RC_CBR) cbr_pictures++;
+      run_picture(idr);
+      idr = (pick(0, 24) == 0);
+      if (pick(0, 9) == 0) scene = pick(0, 3) == 0 ? 16 : pick(0, 1) == 0 ? 1 : 4;
+      if (pick(0, 60) == 0) begin
+        new_config(1'b0);
+        idr = 1'b1;
+      end
+      if (errors > 20) break;
+    end
+    // A CPB driven past its size, then a quiet scene whose window filler
+    // meets the room left in the buffer
+    new_config(1'b1);
+    coding.rc_mode       = RC_CBR;
+    coding.rc_frame_rate = 8'd4;
+    coding.rc_bitrate    = 32'd200_000;
+    coding.rc_cpb_size   = 32'd60_000;
+    coding.qp_min        = 6'd10;
+    coding.qp_max        = 6'd40;
+    width_mbs            = 6;
+    height_mbs           = 4;
+    idr                  = 1'b1;
+    for (int picture = 0; picture < 24; picture++) begin
+      scene = (picture < 8) ? 16 : 0;
+      run_picture(idr);
+      idr = 1'b0;
+    end
+    $display("pav_rc_tb: reference capped the filler in %0d pictures, %0d with a full history",
+             pav_rc_ref_capped(), pav_rc_ref_full());
+    $display("pav_rc_tb: %0d pictures (%0d CBR or VBR, %0d CBR), %0d macroblocks, %0d with filler",
+             PICTURES, rate_pictures, cbr_pictures, checked_mbs, filler_pictures);
+    $display("pav_rc_tb: %0d macroblocks raised, %0d lowered, %0d refresh", raised_mbs,
+             lowered_mbs, forced_intra_mbs);
+    $display("pav_rc_tb: %0d IDR raised, %0d filler capped, %0d window capped, %0d skip held",
+             idr_raised, filler_capped, window_capped, skip_held);
+    if (errors == 0 && cbr_pictures > 0 && raised_mbs > 0 && lowered_mbs > 0 && filler_pictures > 0 &&
+        forced_intra_mbs > 0 && idr_raised > 0 && filler_capped > 0 && window_capped > 0 &&
+        skip_held > 0) begin
+      $display("PASS pav_rc_tb");
+    end else begin
+      $display("FAIL pav_rc_tb: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

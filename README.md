@@ -79,8 +79,9 @@ model at the default and the 64-bit bus build, with two short CABAC
 sequences), `test-top-streams` (the sequence, corner, robustness, intra 4x4
 and CABAC cases of `doc/test_plan.rst`, the corner and robustness cases at a
 second seed),
-`test-top-cases-model` (the same cases on the model alone) and
-`test-top-measure` (the figures of the requirements). Their sequences are
+`test-top-cases-model` (the same cases on the model alone), `test-top-rate`
+(CBR and column refresh against the model, with the CPB and one-second window
+checks) and `test-top-measure` (the figures of the requirements). Their sequences are
 generated into `build/cases` by the scripts in `dv/tests/cases`. Top-level
 tests that are expected to fail are listed with their reasons in
 `dv/top/known_failures.tsv`. The harness reports a listed test that fails as
@@ -165,17 +166,17 @@ The following table gives the state of each part.
 | Integer motion estimation | built | `make test-ime` |
 | Fractional motion estimation | full form, 49 quarter-sample candidates per partition | `make test-fme` |
 | Intra search | 16x16, chroma and 4x4 modes | `make test-intra` |
-| Mode decision | built, without forced-mode inputs | `make test-md` |
+| Mode decision | built, with the forced-intra and forced-skip inputs | `make test-md` |
 | Motion compensation | built | `make test-mc` |
 | Transform, quantization, reconstruction | built with the CAVLC length, the I_PCM re-coding and the intra 4x4 loop | `make test-tq` |
 | Deblocking and reconstruction writer | built | `make test-dbk` |
 | Entropy coder (CAVLC), headers, ring writer | built | `make test-ec` |
 | CABAC arithmetic coder and context store | built, not yet instantiated by the entropy coder | `make test-ec-cabac` |
 | CABAC binarizer | built, not yet instantiated in the entropy coder | `make test-ec-cabac-bin` |
-| Rate control | fixed QP only | through the top-level tests |
+| Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh; without the forced modes of the frame bit limit | `make test-rc`, `make test-top-rate` |
 | Whole encoder, I and P pictures, CAVLC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
 | CABAC slice data in the entropy coder, whole encoder under CABAC | specified, not built | `make test-top-cabac-group`, `make test-top-encode`, `make test-top-measure` (known failures) |
-| CBR and VBR, column refresh | specified, not built | none |
+| Forced modes of rate control | specified, not built | none |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac`, `make test-model-rate` |
 
 ## Measured results
@@ -203,8 +204,9 @@ per unit in `tools/README.rst`.
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (transform with intra 4x4) and 0.03 ns (integer search), 0.09 ns for mode decision and 0.10 ns for the intra search after intra 4x4, the other units not repeated on the merged tree. The CABAC coder on its own meets it with 0.24 ns | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec-cabac` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (transform with intra 4x4) and 0.03 ns (integer search), 0.09 ns for mode decision and 0.10 ns for the intra search after intra 4x4, the other units not repeated on the merged tree. The CABAC coder on its own meets it with 0.24 ns, rate control with 0.20 ns | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec-cabac`, `make synth-rc` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
+| One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -1.96% worst (CAVLC), -2.87% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
 | Formal proofs | every proof passes | 6 of 6 pass, 4 unbounded and 2 bounded (depths in the test plan) | `make formal` |
 | Wall time of `make check` from a clean clone, 8 cores | 10 minutes | 8 min 51 s and 11 min 8 s of wall time in two runs (54 and 67 min of CPU time), so the aim is not always met | `.ci/run` |
@@ -215,24 +217,46 @@ Each line gives an open point and its reason.
 
 1. Cycles per macroblock miss the target (`measure_cycles_per_macroblock`,
    listed in `dv/top/known_failures.tsv`). The fractional search sets the
-   rate at about 366 cycles per macroblock from start to done, against 290 in its unit
-   test, because its window reads wait behind the integer search, which the
-   window banks grant first. Granting the fractional search ahead of motion
-   compensation gave 352.6 cycles in a trial, but it raises the integer
-   search's read latency above the profile that `make test-ime` uses, so the
-   profile and the integer search budget must be measured again first.
-2. The clock enables of the integer search and the transform miss the 20%
-   target on the static scene (`measure_static_enables`, listed). Every P
-   macroblock of that scene is early-skipped, but the transform fetches its
-   six source strips one after another, and the integer search keeps its
-   gate open while it waits in the skip check.
-3. The CABAC slice data path of the entropy coder, CBR and VBR rate
-   control, macroblock QP variation, filler, the frame bit limit and
-   column refresh are specified in `doc/encoder.rst` and modelled in
-   `dv/model`, but not built in the RTL. The CABAC binarizer and arithmetic
-   coder are built and tested on their own, and the entropy coder does not
-   instantiate them yet.
-   Mode decision has no inputs for forced modes yet.
+   rate at about 366 cycles per macroblock from start to done, against 290
+   in its unit test, because its window reads wait behind the integer search
+   and motion compensation, in the order in which the window banks grant
+   them. Two other arbitrations were tried with `make test-top-measure`.
+   Granting the fractional search ahead of motion compensation gave 374.8
+   cycles, because motion compensation then holds S3 at 359 cycles. Letting
+   the two take turns after the integer search gave 346.4 cycles, with the
+   integer search profile measured again and `make test-wcache` and `make
+   test-ime` passing, but `make test-top-encode` then hangs in
+   `axi_write_error`. After the abort the intra search waits in its abort
+   state for a source read that the window cache dropped at the abort,
+   because its count of reads in flight does not restart at an abort as the
+   integer search's does. The turn-taking arbitration stays out of the tree
+   until the intra search handles that case.
+2. The clock enables of the integer search, the fractional search and the
+   transform miss the 20% target on the static scene
+   (`measure_static_enables`, listed). The search units close their gates
+   while they wait on answers and window rows, and an early-skip macroblock
+   builds no coarse cost tables and reads no window rows, but 29% of the
+   macroblocks of the five P pictures are still searched, and the search
+   work of those macroblocks keeps both gates open for more than 20% of the
+   cycles. They are not early-skipped because the intra 16x16 luma DC rule of
+   the encoder specification, section 2.1 (the Hadamard transform without
+   division, shifted by qbits + 1), gives levels that the decoder's scaling
+   of clause 8.5.10 reconstructs at twice the DC residual. The reference model
+   codes the flat first macroblock of the IDR picture (180) as 232 at QP 26,
+   so the first P picture's skip SADs are over the threshold, and macroblocks
+   coded intra again keep that error. The transform fetches its six source
+   strips one after another.
+3. The CABAC slice data path of the entropy coder and the frame bit limit
+   of rate control (the QP 51 lift and the forced modes of `doc/encoder.rst`
+   section 9.5) are specified and modelled in `dv/model`, but not built in
+   the RTL. The CABAC binarizer and arithmetic coder are built and tested on
+   their own, and the entropy coder does not instantiate them yet. The frame
+   bit limit needs the bits ahead of the slice data (`Hd`) from the entropy
+   coder and a zero-level path in the transform for forced intra
+   macroblocks. Rate control never asserts its forced flag, so a picture
+   that would need the limit differs from the model and can make the
+   decoder's buffer underflow. The unit test compares the flag with 0 only,
+   and the top-level rate cases run where the model forces nothing.
 4. The model's CABAC streams decode with ffmpeg to the model's
    reconstruction (`make test-model-ffmpeg-cabac`), but only for I slices
    and cabac_init_idc 0, which the specification fixes. The m and n values
@@ -256,29 +280,29 @@ Each line gives an open point and its reason.
 7. The window banks grant the integer search port first, then motion
    compensation and the fractional search. With every reader at full rate
    (`make test-wcache`), motion compensation and fractional search reads wait
-   154 and 230 cycles at the 99th percentile. The fractional search and
+   147 and 231 cycles at the 99th percentile. The fractional search and
    motion compensation unit tests do not run at that profile. The profile
    that `make test-ime` uses was measured with testbench readers, not with
    the real units.
-8. The setup margins at 96 MHz are small: 0.01 ns for the transform, 0.03 ns
-   for the integer search, 0.09 ns for mode decision, 0.10 ns for the intra
-   search and 0.12 ns for the window cache.
-9. The synthesis warning check of `make synth` waives reads past the end of
-   an array in the window cache (4), the integer search (4) and the
-   transform (1), and constant register bits in those units and the
-   fractional search, listed in `tools/synth_waivers.tsv` as not fixed yet.
-   `make synth` was last run unit by unit before the final merges of the
-   window cache, integer search, transform and mode decision changes, and
-   has not been repeated on the merged tree. Only the intra search, mode
-   decision and the transform were synthesized again after intra 4x4
-   (`make synth-intra`, `make synth-md`, `make synth-tq`).
+8. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
+   transform, 0.04 ns for the integer search. Rate control met it with 0.08 ns
+   and 0.20 ns in two runs of `make synth-rc` on nearly the same design.
+9. The synthesis warning check of `make synth` waives a read past the end of
+   an array in the transform and constant register bits in several units,
+   listed in `tools/synth_waivers.tsv`. Those of the transform are listed as
+   not fixed yet. The constant bits of the window cache, the integer search
+   and the fractional search stay waived with their reasons, because they are
+   pipeline bits that the arithmetic or the port fixes, and removing them
+   means narrowing those registers field by field. `make synth` as a whole
+   has not been repeated on the merged tree. `make synth-wcache`, `make
+   synth-ime` and `make synth-fme` were, and they pass.
 10. The transform has no search-range parameter and asserts no range on the
     decision vectors. Mode decision, motion compensation, the integer search
     and the fractional search assert the configured range.
 11. A forced intra macroblock is not searched by the fractional search, which
     writes zero vectors with the largest cost into its entry. Mode decision
-    then never chooses an inter type for it, but only because it has no
-    forced-mode input yet. No top-level test covers a refresh column.
+    chooses intra 16x16 for it by its forced-intra input. The refresh column
+    runs at the top level in VBR only (`make test-top-rate`).
 12. `make coverage` and `make formal` are not part of `make check`. Under
     the load of a shared machine they took 77 and 15 minutes of wall time,
     against the half hour that CI aims at. The coverage figure was measured
@@ -295,10 +319,14 @@ Each line gives an open point and its reason.
     survives `make test-ec-cabac`: it makes the CABAC coder's leading-zero
     loop read one bit past the end of the range, which Verilator reads as
     0, so only a four-state run could show it. It is listed in
-    `dv/mutants/known.tsv` as well.
+    `dv/mutants/known.tsv` as well. M83 and M89 survive `make test-rc`. Each
+    sends a value through a branch that assigns the same value (a QP equal to
+    QP_MAX, a shortfall of 0), so both look equivalent by reading, but no
+    proof has been run. They are listed in `dv/mutants/known.tsv`.
 14. The top-level cases of section 3.8 of the test plan are not written:
-    the two CBR cases (they run on the model in `make test-model-rate`). The
-    sequence, intra 4x4 and CABAC groups run at seed 1 only.
+    the two CBR cases of scene changes (they run on the model in `make
+    test-model-rate`; the design runs CBR on the pan in `make test-top-rate`).
+    The sequence, intra 4x4, CABAC and rate groups run at seed 1 only.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
@@ -310,7 +338,7 @@ Each line gives an open point and its reason.
     bits, by the first bit of each engine start, which is never written, and
     by the three bits that end a flush. The entropy coder must derive
     `bits(k)` another way before rate control other than fixed QP runs under
-    CABAC.
+    CABAC. CBR and VBR run at the top level under CAVLC only.
 18. Deliberate test bugs M71, M78 and M81 of `dv/mutants/table.tsv` survive
     `make test-intra`, `make test-tq` and `make test-md`. M71 adds a loop
     pass that writes past the source block of the intra 4x4 search, and M78
@@ -328,7 +356,10 @@ Each line gives an open point and its reason.
     not collected, because `make coverage` has not been run since the merge.
     The transform has no cover points for its intra 4x4 loop, and
     `make test-tq` counts the same cases from its expected results instead.
-21. The CABAC cases of the top level fail and are listed in
+21. An aborted frame is counted by rate control when the abort comes after
+    the frame's access unit size has reached it, and the model is not run on
+    such a case. No top-level case aborts a CBR or VBR frame.
+22. The CABAC cases of the top level fail and are listed in
     `dv/top/known_failures.tsv`, because the design does not code CABAC
     yet. The entropy coder's checker stops the run when the first frame with
     ENTROPY_MODE 1 starts. The model's streams of the same cases pass `make
