@@ -75,9 +75,10 @@ router, the simulator and the equivalence checker are kept in `tools/`.
 
 The top-level tests of `make test` are `test-top` (registers, queues,
 interrupt, resets and races), `test-top-encode` (short encodes against the
-model at the default and the 64-bit bus build), `test-top-streams` (the
-sequence, corner, robustness and intra 4x4 cases of `doc/test_plan.rst`, the
-corner and robustness cases at a second seed),
+model at the default and the 64-bit bus build, with two short CABAC
+sequences), `test-top-streams` (the sequence, corner, robustness, intra 4x4
+and CABAC cases of `doc/test_plan.rst`, the corner and robustness cases at a
+second seed),
 `test-top-cases-model` (the same cases on the model alone), `test-top-rate`
 (CBR and column refresh against the model, with the CPB and one-second window
 checks) and `test-top-measure` (the figures of the requirements). Their sequences are
@@ -136,6 +137,9 @@ SAD that passed. The corner and robustness cases run at seeds 1 and 2, which
 differ in memory latency and back-pressure, initial state and the timing of
 register accesses and polls. `make test-top-seeds` runs any case at further
 seeds.
+The CABAC cases (the group `cabac` of `make test-top-streams`, two cases of
+`make test-top-encode` and two measurements) are written and listed as known
+failures until CABAC is built (known issues).
 
 Intra 4x4 macroblocks (I_NxN) are coded in I and P pictures. The intra
 search chooses the sixteen modes and `J_I4` in S2, mode decision weighs
@@ -187,6 +191,7 @@ per unit in `tools/README.rst`.
 |---|---|---|---|
 | Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 361.3 cycles (missed) | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
+| Entropy stage under CABAC, P frames of 640x360 at 60-cycle latency | 360 cycles per macroblock | not measured, CABAC not built (known failure) | `make test-top-measure` |
 | Search, intra and transform enables on a static scene | 20% of cycles each | integer search 22.8%, fractional search 0.0%, intra search 0.8%, transform 46.4% (two missed) | `make test-top-measure` |
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 302 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
@@ -324,11 +329,10 @@ Each line gives an open point and its reason.
     element leaves only as many bytes as its length, so it looks equivalent
     by reading. No proof has been run, and it is listed in
     `dv/mutants/known.tsv`.
-14. The top-level cases of section 3.7 of the test plan are not written:
-    CABAC I_PCM at QP 0 and the two CBR cases of scene changes (these two run
-    on the model in `make test-model-rate`; the design runs CBR on the pan in
-    `make test-top-rate`). The sequence, intra 4x4 and rate groups run at
-    seed 1 only.
+14. The top-level cases of section 3.8 of the test plan are not written:
+    the two CBR cases of scene changes (they run on the model in `make
+    test-model-rate`; the design runs CBR on the pan in `make test-top-rate`).
+    The sequence, intra 4x4, CABAC and rate groups run at seed 1 only.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
@@ -364,3 +368,11 @@ Each line gives an open point and its reason.
 21. An aborted frame is counted by rate control when the abort comes after
     the frame's access unit size has reached it, and the model is not run on
     such a case. No top-level case aborts a CBR or VBR frame.
+22. The CABAC cases of the top level fail and are listed in
+    `dv/top/known_failures.tsv`, because the design does not code CABAC
+    yet. The entropy coder's checker stops the run when the first frame with
+    ENTROPY_MODE 1 starts. The model's streams of the same cases pass `make
+    test-top-cases-model`, which reads the same list. `measure_entropy_gates`
+    also fails because the entropy coder has one clock gate and no gate has
+    "cavlc" or "cabac" in its instance path, so the probe cannot tell the two
+    entropy paths apart.
