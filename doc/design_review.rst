@@ -116,9 +116,8 @@ The findings are listed in the following table.
        and without residual, match the model and decode to the
        reconstruction. The cases of the group cabac of make
        test-top-streams code the same kinds of picture under CABAC, where the
-       context of mb_qp_delta follows the same rule, but with fixed QP every
-       mb_qp_delta is 0 and they are listed as known failures until CABAC is
-       built. Varying macroblock QP needs rate control, which is not built.
+       context of mb_qp_delta follows the same rule, and they pass, but with
+       fixed QP every mb_qp_delta is 0 in them.
    * - R8
      - Early-skip macroblocks still ran the coarse search, so the search
        clock enable was asserted in 23 to 29% of cycles on a static scene.

@@ -138,8 +138,7 @@ differ in memory latency and back-pressure, initial state and the timing of
 register accesses and polls. `make test-top-seeds` runs any case at further
 seeds.
 The CABAC cases (the group `cabac` of `make test-top-streams`, two cases of
-`make test-top-encode` and two measurements) are written and listed as known
-failures until CABAC is built (known issues).
+`make test-top-encode` and two measurements) pass on the design.
 
 Intra 4x4 macroblocks (I_NxN) are coded in I and P pictures. The intra
 search chooses the sixteen modes and `J_I4` in S2, mode decision weighs
@@ -191,7 +190,7 @@ per unit in `tools/README.rst`.
 |---|---|---|---|
 | Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 361.3 cycles (missed) | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
-| Entropy stage under CABAC, P frames of 640x360 at 60-cycle latency | 360 cycles per macroblock | not measured, CABAC not built (known failure) | `make test-top-measure` |
+| Entropy stage under CABAC, P frames of 640x360 at 60-cycle latency | 360 cycles per macroblock | 45.2 cycles from start to done (all stages 361.2) | `make test-top-measure` |
 | Search, intra and transform enables on a static scene | 20% of cycles each | integer search 22.8%, fractional search 0.0%, intra search 0.8%, transform 46.4% (two missed) | `make test-top-measure` |
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 302 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
@@ -368,11 +367,3 @@ Each line gives an open point and its reason.
 21. An aborted frame is counted by rate control when the abort comes after
     the frame's access unit size has reached it, and the model is not run on
     such a case. No top-level case aborts a CBR or VBR frame.
-22. The CABAC cases of the top level fail and are listed in
-    `dv/top/known_failures.tsv`, because the design does not code CABAC
-    yet. The entropy coder's checker stops the run when the first frame with
-    ENTROPY_MODE 1 starts. The model's streams of the same cases pass `make
-    test-top-cases-model`, which reads the same list. `measure_entropy_gates`
-    also fails because the entropy coder has one clock gate and no gate has
-    "cavlc" or "cabac" in its instance path, so the probe cannot tell the two
-    entropy paths apart.
