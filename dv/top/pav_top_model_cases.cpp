@@ -2,11 +2,15 @@
 // pav_top_model_cases.cpp
 // Top-level sequence cases run on the model alone
 // -----------------------------------------------------------------------------
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <map>
 #include <string>
 #include <vector>
 
+#include "pav_top_known.h"
+#include "pav_top_rate.h"
 #include "pav_top_streams.h"
 
 namespace {
@@ -58,6 +62,9 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
   for (const std::string& line : check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x)) {
     errors.push_back(line);
   }
+  for (const std::string& line : check_rate(entry, frames, coded_jobs, folder + "/" + entry.name)) {
+    errors.push_back("rate: " + line);
+  }
   for (const std::string& line : unmet_needs(entry.needs, results, coded_jobs)) errors.push_back(line);
 
   // Macroblock types of the P pictures, to show what each case exercises
@@ -81,10 +88,36 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::string folder = argc > 1 ? argv[1] : "build/top/model_cases";
-  int         range  = 64;
+  std::string              folder = "build/top/model_cases";
+  std::string              group;
+  std::string              known_path;
+  std::vector<std::string> picked;
+  for (int index = 1; index < argc; ++index) {
+    std::string argument = argv[index];
+    if (argument == "--group" && index + 1 < argc) {
+      group = argv[++index];
+    } else if (argument == "--known-failures" && index + 1 < argc) {
+      known_path = argv[++index];
+    } else if (index == 1) {
+      folder = argument;
+    } else {
+      picked.push_back(argument);
+    }
+  }
+
+  // A case that fails on the model itself is listed as "model/NAME"
+  std::map<std::string, std::string> known;
+  std::string                        known_error;
+  if (!known_path.empty() && !load_known_failures(known_path, known, known_error)) {
+    std::printf("FAIL top cases on the model: known-failure list: %s\n", known_error.c_str());
+    return 2;
+  }
+
+  int                      range = 64;
   std::vector<std::string> failed;
-  std::vector<StreamCase> cases = stream_cases();
+  std::vector<std::string> known_failed;
+  std::vector<std::string> known_passed;
+  std::vector<StreamCase>  cases = stream_cases();
   for (const char* sequence : {"rotate_640x360", "smptebars_640x360"}) {
     StreamCase entry;
     entry.name  = std::string("measure_") + sequence;
@@ -92,16 +125,46 @@ int main(int argc, char** argv) {
     entry.jobs  = sequence_jobs(sequence, sequence[0] == 'r' ? 5 : 6);
     cases.push_back(entry);
   }
+
+  // Without names or a group every case runs but the long rate group
+  size_t run = 0;
   for (const StreamCase& entry : cases) {
+    bool wanted = !picked.empty() ? std::find(picked.begin(), picked.end(), entry.name) != picked.end()
+                  : !group.empty() ? entry.group == group
+                                   : entry.group != "rate_long";
+    if (!wanted) continue;
+    ++run;
     std::printf("  run  %s\n", entry.name.c_str());
     std::vector<std::string> errors = run_case(entry, range, folder);
-    std::printf("  %s %s\n", errors.empty() ? "pass" : "fail", entry.name.c_str());
+    auto                     listed = known.find("model/" + entry.name);
+    if (listed == known.end()) {
+      std::printf("  %s %s\n", errors.empty() ? "pass" : "fail", entry.name.c_str());
+      if (!errors.empty()) failed.push_back(entry.name);
+    } else if (!errors.empty()) {
+      std::printf("  KNOWN %s: %s\n", entry.name.c_str(), listed->second.c_str());
+      known_failed.push_back(entry.name);
+    } else {
+      std::printf("  pass %s, listed as a known failure on the model\n", entry.name.c_str());
+      known_passed.push_back(entry.name);
+    }
     for (const std::string& line : errors) std::printf("    error %s\n", line.c_str());
     std::fflush(stdout);
-    if (!errors.empty()) failed.push_back(entry.name);
+  }
+  if (run == 0 || (!picked.empty() && run != picked.size())) {
+    std::printf("FAIL top cases on the model: unknown case or empty selection\n");
+    return 2;
+  }
+
+  std::string known_text;
+  for (const std::string& name : known_failed) known_text += " " + name;
+  if (!known_failed.empty()) std::printf("KNOWN top cases on the model:%s\n", known_text.c_str());
+  std::string passed_text;
+  for (const std::string& name : known_passed) passed_text += " " + name;
+  if (!known_passed.empty()) {
+    std::printf("NOTE top cases on the model: listed as known failures but passed:%s\n", passed_text.c_str());
   }
   if (failed.empty()) {
-    std::printf("PASS top cases on the model, %zu cases\n", cases.size());
+    std::printf("PASS top cases on the model, %zu cases, %zu known failures\n", run, known_failed.size());
     return 0;
   }
   std::string list;

@@ -175,6 +175,7 @@ struct Pps {
   bool weighted_pred            = false;
   bool deblocking_control       = false;
   bool redundant_pic_cnt        = false;
+  int  pic_init_qp              = 26;
 };
 
 void parse_sps(BitReader& reader, Sps& sps) {
@@ -214,7 +215,7 @@ void parse_pps(BitReader& reader, Pps& pps) {
   reader.ue();
   pps.weighted_pred = reader.u(1) != 0;
   reader.u(2);
-  reader.se();
+  pps.pic_init_qp = 26 + reader.se();
   reader.se();
   reader.se();
   pps.deblocking_control = reader.u(1) != 0;
@@ -238,7 +239,7 @@ struct BlockState {
 class SliceParser {
  public:
   SliceParser(BitReader& reader, ParsedPicture& picture, int ref_count)
-      : reader_(reader), picture_(picture), ref_count_(ref_count),
+      : reader_(reader), picture_(picture), ref_count_(ref_count), qp_(picture.slice_qp),
         state_(picture.width_mbs * picture.height_mbs) {}
 
   void parse_data() {
@@ -376,6 +377,7 @@ class SliceParser {
     int           ones  = token.second;
     if (total > max_coeff) throw ParseError("TotalCoeff above maxNumCoeff");
     if (total == 0) return 0;
+    levels_ = true;
 
     int suffix_length = total > 10 && ones < 3 ? 1 : 0;
     for (int index_level = 0; index_level < total; ++index_level) {
@@ -439,6 +441,11 @@ class SliceParser {
     BlockState&       current = state_[mb];
     ParsedMacroblock& parsed  = picture_.macroblocks[mb];
     parsed.type               = type;
+    parsed.qp                 = qp_;
+    parsed.cbp                = cbp_;
+    parsed.levels             = levels_;
+    cbp_                      = 0;
+    levels_                   = false;
     current.intra = type == ParsedType::kIntra4x4 || type == ParsedType::kIntra16x16 || type == ParsedType::kPcm;
     for (int block = 0; block < 16; ++block) {
       parsed.mv_x[block] = current.intra ? 0 : current.mv_x[block];
@@ -488,7 +495,8 @@ class SliceParser {
       reader_.ue();
       cbp = ((type - 1) / 4 % 3) << 4 | (type >= 13 ? 15 : 0);
     }
-    if (cbp != 0 || type != 0) reader_.se();
+    cbp_ = cbp;
+    if (cbp != 0 || type != 0) qp_delta();
     residual(mb, type != 0, cbp);
     finish(mb, type == 0 ? ParsedType::kIntra4x4 : ParsedType::kIntra16x16);
   }
@@ -539,14 +547,21 @@ class SliceParser {
     uint32_t code = reader_.ue();
     if (code > 47) throw ParseError("coded_block_pattern code out of range");
     int cbp = kCbpInter[code];
-    if (cbp != 0) reader_.se();
+    cbp_    = cbp;
+    if (cbp != 0) qp_delta();
     residual(mb, false, cbp);
     finish(mb, kind);
   }
 
+  // mb_qp_delta wraps as in equation 7-37
+  void qp_delta() { qp_ = ((qp_ + reader_.se() + 52) % 52 + 52) % 52; }
+
   BitReader&              reader_;
   ParsedPicture&          picture_;
   int                     ref_count_;
+  int                     qp_;
+  int                     cbp_    = 0;
+  bool                    levels_ = false;
   std::vector<BlockState> state_;
 };
 
@@ -637,7 +652,7 @@ bool parse_stream(const std::vector<uint8_t>& stream, std::vector<ParsedPicture>
             throw ParseError("adaptive reference marking is not parsed");
           }
         }
-        reader.se();
+        picture.slice_qp = pps.pic_init_qp + reader.se();
         if (pps.deblocking_control && reader.ue() != 1) {
           reader.se();
           reader.se();

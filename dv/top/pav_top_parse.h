@@ -14,7 +14,10 @@ namespace pav_top {
 enum class ParsedType { kSkip, kP16x16, kP16x8, kP8x16, kP8x8, kIntra4x4, kIntra16x16, kPcm };
 
 struct ParsedMacroblock {
-  ParsedType type = ParsedType::kSkip;
+  ParsedType type   = ParsedType::kSkip;
+  int        qp     = 0;      // QP_Y
+  int        cbp    = 0;      // coded_block_pattern, 0 for P_Skip and I_PCM
+  bool       levels = false;  // some coded level is not zero
   int16_t    mv_x[16] = {};  // per 4x4 block, raster order, quarter samples
   int16_t    mv_y[16] = {};
 };
@@ -22,6 +25,7 @@ struct ParsedMacroblock {
 struct ParsedPicture {
   bool                          idr = false;
   bool                          p   = false;
+  int                           slice_qp   = 0;
   unsigned                      width_mbs  = 0;
   unsigned                      height_mbs = 0;
   std::vector<ParsedMacroblock> macroblocks;

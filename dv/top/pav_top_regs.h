@@ -71,6 +71,13 @@ constexpr uint32_t kIrqAll              = 0x7u;
 
 constexpr uint32_t kJobFlagsForceIdr    = 1u << 0;
 
+constexpr uint32_t kGopIdrPeriodMask    = 0xFFFFu;
+constexpr uint32_t kGopRefreshEnable    = 1u << 16;
+
+constexpr unsigned kRcModeFixedQp       = 0;
+constexpr unsigned kRcModeCbr           = 1;
+constexpr unsigned kRcModeVbr           = 2;
+
 constexpr uint32_t kStatInfoValid       = 1u << 0;
 constexpr int      kStatInfoTypeLsb     = 1;
 constexpr int      kStatInfoFrameNumLsb = 4;
@@ -112,6 +119,10 @@ inline uint32_t coding(unsigned entropy, unsigned deblock_idc, int alpha, int be
 inline uint32_t qp(unsigned qp_i, unsigned qp_p, unsigned qp_min, unsigned qp_max) {
   return (qp_i & 0x3Fu) | ((qp_p & 0x3Fu) << 8) | ((qp_min & 0x3Fu) << 16) |
          ((qp_max & 0x3Fu) << 24);
+}
+
+inline uint32_t gop(unsigned idr_period, bool refresh) {
+  return (idr_period & kGopIdrPeriodMask) | (refresh ? kGopRefreshEnable : 0u);
 }
 
 inline uint32_t rc_mode(unsigned mode, unsigned frame_rate, unsigned mb_qp_bound = 2) {

@@ -7,6 +7,7 @@
 #include <algorithm>
 #include <cstdio>
 
+#include "pav_top_rate.h"
 #include "pav_top_records.h"
 #include "pav_top_regs.h"
 
@@ -121,9 +122,9 @@ void StreamRunner::push(size_t job) {
   harness_.write_reg(kCoding, spec.coding);
   harness_.write_reg(kQp, spec.qp);
   harness_.write_reg(kGop, spec.gop);
-  harness_.write_reg(kRcMode, rc_mode(0, 30));
-  harness_.write_reg(kRcBitrate, 0);
-  harness_.write_reg(kRcCpbSize, 0);
+  harness_.write_reg(kRcMode, spec.rc_mode);
+  harness_.write_reg(kRcBitrate, spec.rc_bitrate);
+  harness_.write_reg(kRcCpbSize, spec.rc_cpb_size);
   harness_.write_reg(kSkipThreshold, spec.skip_threshold);
   harness_.write_reg(kExitThreshold, spec.exit_threshold);
   harness_.write_reg(kIpcmLimit, spec.ipcm_limit);
@@ -474,6 +475,7 @@ void StreamRunner::check(const std::string& stem) {
   harness_.check(next_result == results_.size(), "more status records than jobs");
 
   for (const std::string& line : check_decoded_runs(frames, coded_jobs, stem, static_cast<int>(kSearchRangeX))) harness_.check(false, line);
+  for (const std::string& line : check_rate(case_, frames, coded_jobs, stem)) harness_.check(false, "rate: " + line);
   for (const std::string& line : unmet_needs(case_.needs, model_frames_, coded_jobs)) {
     harness_.check(false, "stimulus: " + line);
   }

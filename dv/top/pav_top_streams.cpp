@@ -138,6 +138,101 @@ void add_robust_cases(std::vector<StreamCase>& cases) {
   cases.push_back(skip);
 }
 
+// -----------------------------------------------------------------------------
+// Rate groups
+// -----------------------------------------------------------------------------
+std::vector<JobSpec> with_rate(std::vector<JobSpec> jobs, unsigned mode, uint32_t bitrate, uint32_t cpb_size) {
+  for (JobSpec& job : jobs) {
+    job.rc_mode     = rc_mode(mode, 30);
+    job.rc_bitrate  = bitrate;
+    job.rc_cpb_size = cpb_size;
+  }
+  return jobs;
+}
+
+StreamCase rate_case(const std::string& name, const std::string& group, std::vector<JobSpec> jobs) {
+  StreamCase entry  = make_case(name, group, std::move(jobs));
+  entry.rate.buffer = true;
+  return entry;
+}
+
+// Sixty pictures of 320x240 each, one group of their own because of their
+// run time
+void add_long_rate_cases(std::vector<StreamCase>& cases) {
+  StreamCase pan = rate_case("rc_cbr_pan_320x240", "rate_long",
+                             with_rate(sequence_jobs("rc_pan_320x240", 60), kRcModeCbr, 500000, 500000));
+  pan.rate.windows = true;
+  cases.push_back(pan);
+
+  // The moving part leaves the CPB about half full, and the static part must
+  // then be padded up to the band
+  StreamCase still = rate_case("rc_cbr_static_after_pan_320x240", "rate_long",
+                               with_rate(sequence_jobs("rc_static_after_pan_320x240", 60), kRcModeCbr, 300000,
+                                         300000));
+  still.rate.windows = true;
+  cases.push_back(still);
+
+  // The band may be left for up to a second at the cut, so only the CPB is
+  // checked
+  cases.push_back(rate_case("rc_cbr_detail_after_static_320x240", "rate_long",
+                            with_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeCbr, 300000,
+                                      300000)));
+
+  cases.push_back(rate_case("rc_vbr_peak_320x240", "rate_long",
+                            with_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeVbr, 300000,
+                                      300000)));
+}
+
+void add_rate_cases(std::vector<StreamCase>& cases) {
+  std::vector<JobSpec> refresh = sequence_jobs("rc_pan_128x96", 24);
+  for (JobSpec& job : refresh) job.gop = gop(0, true);
+  StreamCase columns   = make_case("rc_refresh_128x96", "rate", refresh);
+  columns.rate.refresh = true;
+  cases.push_back(columns);
+
+  // Decoding starts at the fifth P picture, whose refresh column is 4
+  StreamCase recovery         = make_case("rc_refresh_recovery_128x96", "rate", refresh);
+  recovery.rate.recovery_from = 5;
+  cases.push_back(recovery);
+
+  cases.push_back(rate_case("rc_vbr_peak_128x96", "rate",
+                            with_rate(sequence_jobs("rc_pan_128x96", 24), kRcModeVbr, 40000, 60000)));
+
+  // Four jobs queued ahead, each change due at its own frame: QP, CBR, VBR,
+  // refresh, a smaller size, fixed QP again and CBR again
+  std::vector<JobSpec> changes = joined(sequence_jobs("rc_pan_128x96", 7), sequence_jobs("rc_pan_96x64", 6));
+  changes[0].qp = qp(26, 30, 0, 51);
+  changes[1].qp = qp(26, 34, 0, 51);
+  for (size_t index = 2; index < 4; ++index) {
+    changes[index].qp          = qp(26, 24, 0, 51);
+    changes[index].rc_mode     = rc_mode(kRcModeCbr, 30);
+    changes[index].rc_bitrate  = 150000;
+    changes[index].rc_cpb_size = 150000;
+  }
+  for (size_t index = 4; index < 7; ++index) {
+    changes[index].qp          = qp(26, 32, 0, 51);
+    changes[index].rc_mode     = rc_mode(kRcModeVbr, 30);
+    changes[index].rc_bitrate  = 150000;
+    changes[index].rc_cpb_size = 150000;
+    changes[index].gop         = gop(0, index >= 5);
+  }
+  changes[7].qp  = qp(28, 30, 0, 51);
+  changes[7].gop = gop(0, true);
+  changes[8].gop = gop(0, true);
+  changes[9].qp  = qp(28, 20, 0, 51);
+  for (size_t index = 10; index < 13; ++index) {
+    changes[index].qp          = qp(28, 36, 0, 51);
+    changes[index].rc_mode     = rc_mode(kRcModeCbr, 30);
+    changes[index].rc_bitrate  = 80000;
+    changes[index].rc_cpb_size = 80000;
+  }
+  StreamCase queued          = rate_case("rc_reconfig_queued", "rate", changes);
+  queued.jobs_ahead          = 4;
+  queued.rate.refresh        = true;
+  queued.rate.frame_settings = true;
+  cases.push_back(queued);
+}
+
 }  // namespace
 
 const std::vector<StreamCase>& stream_cases() {
@@ -145,6 +240,8 @@ const std::vector<StreamCase>& stream_cases() {
     std::vector<StreamCase> list;
     add_stream_cases(list);
     add_robust_cases(list);
+    add_rate_cases(list);
+    add_long_rate_cases(list);
     return list;
   }();
   return cases;
@@ -202,7 +299,9 @@ pav_model::JobRegisters job_registers(const JobSpec& job) {
   registers.coding         = job.coding;
   registers.qp             = job.qp;
   registers.gop            = job.gop;
-  registers.rc_mode        = rc_mode(0, 30);
+  registers.rc_mode        = job.rc_mode;
+  registers.rc_bitrate     = job.rc_bitrate;
+  registers.rc_cpb_size    = job.rc_cpb_size;
   registers.skip_threshold = job.skip_threshold;
   registers.exit_threshold = job.exit_threshold;
   registers.ipcm_limit     = job.ipcm_limit;

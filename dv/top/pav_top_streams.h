@@ -36,6 +36,9 @@ struct JobSpec {
   uint32_t    qp             = pav_regs::qp(26, 28, 0, 51);
   uint32_t    coding         = 0;
   uint32_t    gop            = 0;
+  uint32_t    rc_mode        = pav_regs::rc_mode(0, 30);
+  uint32_t    rc_bitrate     = 0;
+  uint32_t    rc_cpb_size    = 0;
   uint32_t    skip_threshold = 0x00800200u;
   uint32_t    exit_threshold = 0;
   uint32_t    ipcm_limit     = 0x00000C80u;
@@ -51,11 +54,23 @@ struct CaseNeeds {
   bool skip_then_intra = false;  // an early-skip macroblock followed by an intra one
 };
 
+// Rate control checks made on the coded stream itself, never on the model
+struct RateChecks {
+  bool     buffer         = false;  // the CPB never overflows nor underflows
+  bool     windows        = false;  // CBR one-second windows within 5% of the bit rate
+  unsigned first_window   = 10;     // first picture, after the rate settings took effect, of a window
+  bool     refresh        = false;  // the refresh column of every P picture is intra
+  int      recovery_from  = -1;     // a decode from this P picture on equals the reconstruction
+                                    // once one refresh period has passed
+  bool     frame_settings = false;  // size, picture type, slice QP and filler follow each job
+};
+
 struct StreamCase {
   std::string          name;
   std::string          group;
   std::vector<JobSpec> jobs;
   CaseNeeds            needs;
+  RateChecks           rate;
 
   // Memory and software behaviour of the design run
   uint32_t ring_size        = 0x00080000;

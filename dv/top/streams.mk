@@ -6,9 +6,11 @@ CASES_DIR      := dv/tests/cases
 CASES_OUT      := $(BUILD)/cases
 STREAM_CASES   := testsrc_352x288 testsrc2_640x360 testsrc2_1920x1080 smptebars_250x134 \
                   smptebars_640x360 mandelbrot_352x288 pan_352x288 pan_302x170 rotate_640x360 \
-                  edges_352x288 skipintra_320x192 noise_64x48
+                  edges_352x288 skipintra_320x192 noise_64x48 rc_pan_320x240 rc_static_after_pan_320x240 \
+                  rc_detail_after_static_320x240 rc_pan_128x96 rc_pan_96x64
 STREAM_FILES   := $(addprefix $(CASES_OUT)/,$(addsuffix .nv12,$(STREAM_CASES)))
 STREAM_CPP     := dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp dv/top/pav_top_stream_run.cpp \
+                  dv/top/pav_top_rate.cpp \
                   dv/top/pav_top_cases.cpp \
                   dv/top/pav_top_measure.cpp dv/top/pav_top_clk_probe.cpp \
                   dv/top/pav_top_pipe_probe.cpp
@@ -19,7 +21,7 @@ STREAM_RUN     := $(STREAM_BIN) --seed 1 $(TOP_TB_RUN) +verilator+seed+1
 MODEL_CASES    := $(TOP_TB_BUILD)/model_cases
 
 .PHONY: test-top-cases-model test-top-streams test-top-stream-group test-top-corner-group \
-        test-top-robust-group \
+        test-top-robust-group test-top-rate-group test-top-rate-long \
         test-top-measure
 
 $(CASES_OUT)/%.nv12: $(CASES_DIR)/pav_cases.sh $(CASES_DIR)/pav_synth.py
@@ -27,14 +29,15 @@ $(CASES_OUT)/%.nv12: $(CASES_DIR)/pav_cases.sh $(CASES_DIR)/pav_synth.py
 
 # The cases on the model alone: model streams decoded by ffmpeg, vector
 # range and the stimulus conditions of each case
-MODEL_CASES_CPP := dv/top/pav_top_model_cases.cpp dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp
+MODEL_CASES_CPP := dv/top/pav_top_model_cases.cpp dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp \
+                   dv/top/pav_top_rate.cpp dv/top/pav_top_known.cpp
 
 $(MODEL_CASES)/pav_top_model_cases: $(MODEL_CASES_CPP) $(wildcard dv/top/*.h) $(MODEL_SRC) $(MODEL_HDR)
 	mkdir -p $(@D)
 	$(CXX) $(MODEL_CXXFLAGS) -Idv/top -Idv/common -o $@ $(MODEL_CASES_CPP) $(MODEL_SRC)
 
 test-top-cases-model: $(MODEL_CASES)/pav_top_model_cases $(STREAM_FILES)
-	$< $(MODEL_CASES)
+	$< $(MODEL_CASES) --known-failures $(CURDIR)/dv/top/known_failures.tsv
 
 # The design build with the model, shared by both groups
 $(STREAM_BIN): $(wildcard dv/top/*.cpp dv/top/*.h dv/common/*.cpp dv/common/*.h dv/model/*.cpp dv/model/*.h) \
@@ -51,9 +54,18 @@ test-top-corner-group: $(STREAM_BIN) $(STREAM_FILES)
 test-top-robust-group: $(STREAM_BIN) $(STREAM_FILES)
 	$(STREAM_RUN) --group robust
 
-# The three groups, side by side under make -j 2
-test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-group
+test-top-rate-group: $(STREAM_BIN) $(STREAM_FILES)
+	$(STREAM_RUN) --group rate
+
+# The four groups, side by side under make -j 2
+test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-group test-top-rate-group
 	@echo "PASS test-top-streams"
+
+# Sixty pictures of 320x240 per case, on the model and then on the design,
+# outside make test because of their run time
+test-top-rate-long: $(MODEL_CASES)/pav_top_model_cases $(STREAM_BIN) $(STREAM_FILES)
+	$< $(MODEL_CASES) --group rate_long --known-failures $(CURDIR)/dv/top/known_failures.tsv
+	$(STREAM_RUN) --group rate_long
 
 # Figures against the requirements' targets, each printed as a FIGURE line
 test-top-measure: $(STREAM_BIN) $(STREAM_FILES)

@@ -43,5 +43,18 @@ case $name in
                          --pan-x 40 --pan-y 24 ;;
   skipintra_320x192)   synth skipintra --width 320 --height 192 --frames 3 --seed 17 ;;
   noise_64x48)         synth noise --width 64 --height 48 --frames 2 --seed 13 ;;
+  rc_pan_320x240)      synth camera --width 320 --height 240 --frames 60 --seed 41 \
+                         --pan-x 1.35 --pan-y -0.55 --rotate 0.12 --noise 1 ;;
+  rc_static_after_pan_320x240)
+                       synth cut --width 320 --height 240 --frames 60 --seed 43 \
+                         --pan-x 2.1 --pan-y 0.8 --noise 1 --cut 20 --after-seed 47 ;;
+  rc_detail_after_static_320x240)
+                       synth cut --width 320 --height 240 --frames 60 --seed 53 --cut 40 \
+                         --after-seed 59 --after-pan-x 3.3 --after-pan-y -2.7 --after-rotate 0.6 \
+                         --after-noise 6 ;;
+  rc_pan_128x96)       synth camera --width 128 --height 96 --frames 24 --seed 61 \
+                         --pan-x 0.75 --pan-y 0.5 --noise 1 ;;
+  rc_pan_96x64)        synth camera --width 96 --height 64 --frames 6 --seed 67 \
+                         --pan-x -1.5 --pan-y 0.25 --noise 1 ;;
   *) echo "pav_cases.sh: no sequence named $name" >&2; exit 1 ;;
 esac

@@ -93,6 +93,26 @@ def camera_sequence(args):
 
 
 # -----------------------------------------------------------------------------
+# Scene cut: a second camera on its own texture takes over at frame CUT
+# -----------------------------------------------------------------------------
+def cut_sequence(args):
+    before = Texture(args.seed)
+    after = Texture(args.after_seed)
+    rng = np.random.default_rng(args.seed + 1)
+    frames = []
+    for index in range(args.frames):
+        if index < args.cut:
+            frames.append(camera_frame(before, args.width, args.height, args.pan_x * index,
+                                       args.pan_y * index, args.rotate * index, args.noise, rng))
+        else:
+            step = index - args.cut
+            frames.append(camera_frame(after, args.width, args.height, args.after_pan_x * step,
+                                       args.after_pan_y * step, args.after_rotate * step,
+                                       args.after_noise, rng))
+    return frames
+
+
+# -----------------------------------------------------------------------------
 # Shifts past the edges: each frame is the previous one moved by a whole-sample
 # vector with edge repetition, which is what a decoder predicts from
 # -----------------------------------------------------------------------------
@@ -165,7 +185,7 @@ def noise_sequence(args):
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="Write a synthetic raw NV12 sequence")
-    parser.add_argument("kind", choices=["camera", "edges", "skipintra", "noise"])
+    parser.add_argument("kind", choices=["camera", "cut", "edges", "skipintra", "noise"])
     parser.add_argument("output")
     parser.add_argument("--width", type=int, required=True)
     parser.add_argument("--height", type=int, required=True)
@@ -175,6 +195,12 @@ def main():
     parser.add_argument("--pan-y", type=float, default=0.0)
     parser.add_argument("--rotate", type=float, default=0.0, help="degrees per frame")
     parser.add_argument("--noise", type=float, default=0.0, help="luma noise, standard deviation")
+    parser.add_argument("--cut", type=int, default=0, help="first frame of the second scene")
+    parser.add_argument("--after-seed", type=int, default=2)
+    parser.add_argument("--after-pan-x", type=float, default=0.0)
+    parser.add_argument("--after-pan-y", type=float, default=0.0)
+    parser.add_argument("--after-rotate", type=float, default=0.0)
+    parser.add_argument("--after-noise", type=float, default=0.0)
     args = parser.parse_args()
     if args.width % 2 or args.height % 2:
         sys.exit("width and height must be even")
@@ -183,8 +209,8 @@ def main():
         if args.pan_x % 2 or args.pan_y % 2:
             sys.exit("edge shifts must be even, so chroma moves by whole samples")
 
-    generators = {"camera": camera_sequence, "edges": edge_sequence, "skipintra": skip_intra_sequence,
-                  "noise": noise_sequence}
+    generators = {"camera": camera_sequence, "cut": cut_sequence, "edges": edge_sequence,
+                  "skipintra": skip_intra_sequence, "noise": noise_sequence}
     frames = generators[args.kind](args)
     with open(args.output, "wb") as output:
         for frame in frames:
