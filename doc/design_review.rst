@@ -149,9 +149,12 @@ The findings are listed in the following table.
      - medium
      - Filler is also added whenever the trailing one-second total would
        fall below the band (encoder specification, section 9.4).
-     - Not built yet: CBR rate control. The rule is in the reference model
-       (test-model-ffmpeg checks the windows), and the case is in the test
-       plan.
+     - rc_cbr_static_after_pan_320x240 of make test-top-rate-long (a
+       static scene after a pan at 300 kbit/s) and rc_cbr_pan_320x240 check
+       every one-second window from picture 10 on against the band, from the
+       design's own stream. Both pass on the model and are listed as known
+       failures of the design until CBR rate control is built.
+       test-model-ffmpeg checks the windows of the model alone.
    * - R13
      - A detailed scene after a static one, at a low frame QP, overflowed the
        frame's share of the CPB, which then underflowed.
@@ -160,8 +163,12 @@ The findings are listed in the following table.
        macroblock QP goes to 51 and then macroblocks are forced to P_Skip or
        zero residual, with a reserve for macroblocks in the pipeline (encoder
        specification, section 9.5).
-     - Not built yet: CBR rate control. The rule is in the reference model,
-       and the case is in the test plan.
+     - rc_cbr_detail_after_static_320x240 (CBR) and rc_vbr_peak_320x240
+       (VBR) of make test-top-rate-long, a detailed scene after 40 static
+       pictures at 300 kbit/s, and rc_vbr_peak_128x96 of make
+       test-top-streams check the CPB for underflow from the design's own
+       stream. They pass on the model and are listed as known failures of
+       the design until CBR and VBR rate control are built.
    * - R14
      - With a status queue as deep as the job queue, a fifth frame ended
        with no free status entry and its record was lost.

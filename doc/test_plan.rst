@@ -236,15 +236,111 @@ into every instance of ``pav_clk_gate`` and reports its instance path and
 counts through DPI-C. Every gate is printed, and a unit without a gate fails
 the case.
 
-3.5 Known failures
+3.5 Rate control cases
+----------------------
+
+The rate control cases run the design with RC_MODE, RC_BITRATE, RC_CPB_SIZE
+and GOP.REFRESH_ENABLE set per job, and every frame is checked as in section
+3.1: bit-exact against the model, and decoded by ffmpeg to the design's
+reconstruction. The rate rules are then checked a second time on the
+design's own stream by ``dv/top/pav_top_rate.cpp``, which uses no model
+value. It splits each access unit at its start codes, checks every filler
+data NAL unit (header ``0x0C``, bytes ``0xFF`` and a final ``0x80``) and
+parses the slices with the harness's CAVLC parser. The checks are the
+following:
+
+* CPB. The decoder's buffer of the encoder specification, section 9.4, is
+  followed from the access unit sizes, filler included. It starts full, gains
+  RC_BITRATE per second and loses each access unit at its removal. Under CBR
+  it must never hold more than RC_CPB_SIZE after a removal (overflow), and
+  under CBR and VBR an access unit must have arrived whole at its removal
+  (underflow). Under VBR the arrival pauses while the buffer is full. The
+  buffer starts again at every job whose rate settings differ from the job
+  before.
+* Windows. Under CBR the bits of every F consecutive pictures (F =
+  RC_MODE.FRAME_RATE), filler included, are within 5% of RC_BITRATE, for
+  every window that starts 10 or more pictures after the settings took
+  effect.
+* Forced modes. The case prints the P pictures in which every macroblock is
+  P_Skip, the intra 16x16 macroblocks without a non-zero level (the form of a
+  forced intra macroblock) and the coded macroblocks at QP 51, with the
+  model's count of forced macroblocks beside them. These are reported, not
+  checked.
+* Refresh. In every P picture whose job sets REFRESH_ENABLE, column
+  ``(j - 1) mod W`` is intra in every row, where ``j`` counts the P pictures
+  since the last IDR picture in the stream. In every W consecutive refreshing
+  P pictures every column is wholly intra at least once.
+* Recovery. The stream is decoded from a chosen P picture on, with the
+  parameter sets of its IDR picture and nothing else before it (``ffmpeg -ec
+  0 -flags2 +showall``). Every picture from one refresh period (W P pictures)
+  after the start must equal the reconstruction. Messages of the decoder
+  about missing references are expected and kept in the log.
+* Settings. Each picture has its job's size, is an IDR picture exactly when
+  the size changes, and has its job's QP_I or QP_P as slice QP under fixed
+  QP. The first picture of new rate settings has the slice QP with which
+  rate control starts (QP_P for a P picture, QP_P - 2 clipped to QP_MIN and
+  QP_MAX for an IDR picture). Filler data appears under CBR only.
+
+The rate sequences come from ``dv/tests/cases/pav_synth.py`` and are listed
+in the following table. A cut sequence switches to a second camera on its
+own texture at the given frame.
+
+================================ ================================= ====== ====================================
+Sequence                         Source                            Frames Motion
+================================ ================================= ====== ====================================
+rc_pan_320x240                   NumPy camera, seed 41             60     (1.35, -0.55), 0.12 degree, noise 1
+rc_static_after_pan_320x240      NumPy cut at 20, seeds 43 and 47  60     (2.1, 0.8), noise 1, then static
+rc_detail_after_static_320x240   NumPy cut at 40, seeds 53 and 59  60     static, then (3.3, -2.7),
+                                                                          0.6 degree, noise 6
+rc_pan_128x96                    NumPy camera, seed 61             24     (0.75, 0.5), noise 1
+rc_pan_96x64                     NumPy camera, seed 67             6      (-1.5, 0.25), noise 1
+================================ ================================= ====== ====================================
+
+The cases are listed in the following table. Every rate case runs at 30
+pictures per second with MB_QP_BOUND 2, and the rate of a case is RC_BITRATE
+with RC_CPB_SIZE equal to it unless stated. The group ``rate`` runs in
+``make test-top-streams`` (``make test-top-rate-group``). The group
+``rate_long`` runs on the model and then on the design in ``make
+test-top-rate-long``, which is not part of ``make test`` because of its run
+time.
+
+==================================== ========= ===================================================== ==============
+Case                                 Group     Stimulus                                              Checks
+==================================== ========= ===================================================== ==============
+rc_cbr_pan_320x240                   rate_long rc_pan_320x240, CBR at 500 kbit/s                     CPB, windows
+rc_cbr_static_after_pan_320x240      rate_long rc_static_after_pan_320x240, CBR at 300 kbit/s. The   CPB, windows
+                                               pan leaves the CPB about half full, and the static
+                                               scene must then be padded up to the band
+rc_cbr_detail_after_static_320x240   rate_long rc_detail_after_static_320x240, CBR at 300 kbit/s     CPB
+rc_vbr_peak_320x240                  rate_long rc_detail_after_static_320x240, VBR at a peak of      CPB
+                                               300 kbit/s
+rc_vbr_peak_128x96                   rate      rc_pan_128x96, VBR at a peak of 40 kbit/s, CPB 60     CPB
+                                               kbit, well under what the scene needs
+rc_refresh_128x96                    rate      rc_pan_128x96 at fixed QP with REFRESH_ENABLE         refresh
+rc_refresh_recovery_128x96           rate      as rc_refresh_128x96, decoded from P picture 5        recovery
+rc_reconfig_queued                   rate      rc_pan_128x96 and then rc_pan_96x64, four jobs        settings,
+                                               queued ahead: QP_P 30 and 34, CBR at 150 kbit/s with  refresh, CPB
+                                               QP_P 24, VBR at 150 kbit/s with QP_P 32 and refresh
+                                               from its second frame, 96x64 at fixed QP with
+                                               refresh, QP_P 20 without it, and CBR at 80 kbit/s
+                                               with QP_P 36
+==================================== ========= ===================================================== ==============
+
+In the cut sequences the detailed scene is far over its picture target, so
+the one-second band may be left for up to a second at the cut. Only the CPB
+is checked there.
+
+3.6 Known failures
 ------------------
 
 ``dv/top/known_failures.tsv`` lists the top-level cases that are expected to
 fail, each with its reason. The harness reports a listed case that fails as
 KNOWN and does not fail the run, and reports a listed case that passes so
-that its line can be removed.
+that its line can be removed. A case that fails on the model alone is listed
+a second time as ``model/NAME``, which the model runs of ``make
+test-top-cases-model`` and ``make test-top-rate-long`` read in the same way.
 
-3.6 Cases not yet written
+3.7 Cases not yet written
 -------------------------
 
 The following cases of the encoder specification have no top-level test yet.
@@ -255,11 +351,6 @@ The following cases of the encoder specification have no top-level test yet.
 * Under CABAC at QP 0, a macroblock whose CAVLC length is under the I_PCM
   limit but whose CABAC bound is over it is coded as I_PCM (encoder
   specification, section 7.5).
-* CBR at 300 kbit/s with a static test card from frame 20 on. Every
-  one-second window after the first ten frames stays within ±5% of the
-  target (encoder specification, section 9.4).
-* CBR at 320x240 and 300 kbit/s, a long static scene followed by a detailed
-  one. The CPB never underflows (encoder specification, section 9.5).
 
 4. Coverage
 ===========

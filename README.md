@@ -76,7 +76,8 @@ router, the simulator and the equivalence checker are kept in `tools/`.
 The top-level tests of `make test` are `test-top` (registers, queues,
 interrupt, resets and races), `test-top-encode` (short encodes against the
 model at the default and the 64-bit bus build), `test-top-streams` (the
-sequence, corner and robustness cases of `doc/test_plan.rst`),
+sequence, corner, robustness and short rate control cases of
+`doc/test_plan.rst`),
 `test-top-cases-model` (the same cases on the model alone) and
 `test-top-measure` (the figures of the requirements). Their sequences are
 generated into `build/cases` by the scripts in `dv/tests/cases`. Top-level
@@ -92,12 +93,13 @@ row runs after its unit test has passed. The transform and deblocking
 testbenches are built with `--unroll-count 4`, because Verilator otherwise
 unrolls their checking loops into 12 MB and 7 MB of C++.
 
-Two further targets are not part of `make check` yet, because of their run
-time (known issues):
+Three further targets are not part of `make check` yet, because of their
+run time (known issues):
 
 ```
 make coverage
 make formal
+make test-top-rate-long
 ```
 
 `make coverage` runs the tests of `make test` again with Verilator's line
@@ -107,7 +109,9 @@ branch points), merges the databases and reports line and branch coverage of
 90% of lines or branches, on a cover point that was never hit, and on a
 missing database or report section. `make formal` runs the SymbiYosys proofs
 of `dv/formal` and fails unless every proof passes. Both are described in
-sections 4 and 5 of the test plan.
+sections 4 and 5 of the test plan. `make test-top-rate-long` runs the CBR
+and VBR cases of 60 pictures at 320x240 of section 3.5 of the test plan, on
+the model and then on the design.
 
 ## Status
 
@@ -241,7 +245,9 @@ Each line gives an open point and its reason.
 11. A forced intra macroblock is not searched by the fractional search, which
     writes zero vectors with the largest cost into its entry. Mode decision
     then never chooses an inter type for it, but only because it has no
-    forced-mode input yet. No top-level test covers a refresh column.
+    forced-mode input yet. The refresh column is covered by
+    `rc_refresh_128x96` of `make test-top-streams`, which is listed as a
+    known failure until column refresh is built.
 12. `make coverage` and `make formal` are not part of `make check`. Under
     the load of a shared machine they took 77 and 15 minutes of wall time,
     against the half hour that CI aims at. The coverage figure was measured
@@ -259,10 +265,10 @@ Each line gives an open point and its reason.
     loop read one bit past the end of the range, which Verilator reads as
     0, so only a four-state run could show it. It is listed in
     `dv/mutants/known.tsv` as well.
-14. The test plan cases of section 3.6 are not written: the colour change
+14. The test plan cases of section 3.7 are not written: the colour change
     at equal luma and the one-sample stripes under a half-sample skip
-    vector, CABAC I_PCM at QP 0, and the two CBR cases. The top-level harness
-    runs one seed per case.
+    vector, and CABAC I_PCM at QP 0. The top-level harness runs one seed
+    per case.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
@@ -275,3 +281,19 @@ Each line gives an open point and its reason.
     by the three bits that end a flush. The entropy coder must derive
     `bits(k)` another way before rate control other than fixed QP runs under
     CABAC.
+18. The rate control cases of section 3.5 of the test plan pass on the model
+    and are listed in `dv/top/known_failures.tsv` until CBR, VBR and column
+    refresh are built, because the design's streams differ from the model's.
+    With the fixed-QP rate control of today, the first CBR job of
+    `rc_reconfig_queued` (128x96, 150 kbit/s, queued behind two fixed-QP
+    jobs) gives no status record within the harness's limit of 164,000
+    cycles.
+19. Column refresh does not let a decoder that starts at a P picture recover
+    within one refresh period (`rc_refresh_recovery_128x96`, listed as a
+    known failure of the model as well). The intra macroblocks of the
+    refresh column are predicted from the column to their left, which the
+    decoder has not refreshed yet, and inter prediction and deblocking carry
+    unrefreshed samples back into refreshed columns. Only column 0, which
+    has no left neighbour, comes out clean in the picture that refreshes it,
+    and the next picture spoils it again. The encoder specification (section
+    9.6) sets no rule against either path.
