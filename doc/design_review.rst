@@ -154,7 +154,8 @@ The findings are listed in the following table.
        every one-second window from picture 10 on against the band, from the
        design's own stream. Both pass on the model and are listed as known
        failures of the design until CBR rate control is built.
-       test-model-ffmpeg checks the windows of the model alone.
+       test-model-ffmpeg and test-model-rate check the windows of the model
+       alone.
    * - R13
      - A detailed scene after a static one, at a low frame QP, overflowed the
        frame's share of the CPB, which then underflowed.
@@ -168,7 +169,8 @@ The findings are listed in the following table.
        pictures at 300 kbit/s, and rc_vbr_peak_128x96 of make
        test-top-streams check the CPB for underflow from the design's own
        stream. They pass on the model and are listed as known failures of
-       the design until CBR and VBR rate control are built.
+       the design until CBR and VBR rate control are built. test-model-rate
+       runs the case on the model alone.
    * - R14
      - With a status queue as deep as the job queue, a fifth frame ended
        with no free status entry and its record was lost.

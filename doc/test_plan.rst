@@ -76,6 +76,13 @@ at QP 0, 26 and 51, I_PCM inside a slice, P_Skip runs, escape codes,
 cabac_zero_words, CBR with forced macroblocks and filler) with ffmpeg against
 the reconstruction. It is part of ``make test``.
 
+``make test-model-rate`` runs CBR on the model over sequences of
+``dv/tests/cases`` at 320x240: a pan at 500 kbit/s (every one-second window
+from picture 10 on within ±5%), the static test card after a pan and the
+detailed scene after a static one of section 3.6 at 300 kbit/s. It checks the
+CPB of every case from the access unit sizes and reports the forced
+macroblocks and pictures. It is part of ``make test``.
+
 3. Top-level cases
 ==================
 
@@ -329,6 +336,9 @@ rc_reconfig_queued                   rate      rc_pan_128x96 and then rc_pan_96x
 In the cut sequences the detailed scene is far over its picture target, so
 the one-second band may be left for up to a second at the cut. Only the CPB
 is checked there.
+
+``make test-model-rate`` runs CBR cases of the same kind on the model alone
+(section 2), on sequences of its own.
 
 3.6 Known failures
 ------------------
