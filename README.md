@@ -291,10 +291,10 @@ Each line gives an open point and its reason.
 18. The rate control cases of section 3.5 of the test plan pass on the model
     and are listed in `dv/top/known_failures.tsv` until CBR, VBR and column
     refresh are built, because the design's streams differ from the model's.
-    With the fixed-QP rate control of today, the first CBR job of
-    `rc_reconfig_queued` (128x96, 150 kbit/s, queued behind two fixed-QP
-    jobs) gives no status record within the harness's limit of 164,000
-    cycles.
+    With the fixed-QP rate control of today, no CBR job ends: the first
+    CBR job of each case (the first job of the 320x240 cases, the third of
+    `rc_reconfig_queued`) gives no status record within the harness's limit
+    of 20,000 cycles plus 3,000 per macroblock. VBR jobs end.
 19. Column refresh does not let a decoder that starts at a P picture recover
     within one refresh period (`rc_refresh_recovery_128x96`, listed as a
     known failure of the model as well). The intra macroblocks of the
