@@ -340,6 +340,32 @@ is checked there.
 ``make test-model-rate`` runs CBR cases of the same kind on the model alone
 (section 2), on sequences of its own.
 
+The figures of the model's streams, as the checker of the harness reports
+them in the model step of ``make test-top-rate-long`` and in ``make
+test-top-cases-model``, are given in the following table. The lowest
+fullness is that of the decoder's buffer after a removal, out of
+RC_CPB_SIZE. All-skip pictures are P pictures in which every macroblock is
+P_Skip, which a static scene gives without any forcing.
+
+==================================== ================= =================== ================ ====== ========
+Case                                 Worst window      Lowest fullness     Filler           Forced All-skip
+                                                       (bits)              (bytes, units)          pictures
+==================================== ================= =================== ================ ====== ========
+rc_cbr_pan_320x240                   -2.04%            277,400 of 500,000  2,768 in 2       0      0
+rc_cbr_static_after_pan_320x240      -3.12%            57,480 of 300,000   35,435 in 29     0      22
+rc_cbr_detail_after_static_320x240   +16.55%, not      55,944 of 300,000   26,550 in 10     0      18
+                                     checked
+rc_vbr_peak_320x240                  none              71,672 of 300,000   none             0      14
+rc_vbr_peak_128x96                   none              55,554 of 60,000    none             0      0
+==================================== ================= =================== ================ ====== ========
+
+``make test-top-rate-long`` took 8 min 35 s of wall time on a shared machine
+under load, of which the model step took about 50 s. On the design of today
+the CBR cases stop at their first frame, because no CBR job ends, and the
+VBR case ran its 60 pictures in 6.5 million cycles, so the target will take
+longer once every case runs to its end. The group ``rate`` took 1 min of
+wall time on its own.
+
 3.6 Known failures
 ------------------
 
