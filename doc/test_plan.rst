@@ -316,8 +316,10 @@ Case                                 Group     Stimulus                         
 ==================================== ========= ===================================================== ==============
 rc_cbr_pan_320x240                   rate_long rc_pan_320x240, CBR at 500 kbit/s                     CPB, windows
 rc_cbr_static_after_pan_320x240      rate_long rc_static_after_pan_320x240, CBR at 300 kbit/s. The   CPB, windows
-                                               pan leaves the CPB about half full, and the static
-                                               scene must then be padded up to the band
+                                               pan leaves the CPB far from full (88 of 300 kbit in
+                                               the model's stream), so the static scene is held in
+                                               the band by the window filler, not by the filler
+                                               against overflow
 rc_cbr_detail_after_static_320x240   rate_long rc_detail_after_static_320x240, CBR at 300 kbit/s     CPB
 rc_vbr_peak_320x240                  rate_long rc_detail_after_static_320x240, VBR at a peak of      CPB
                                                300 kbit/s

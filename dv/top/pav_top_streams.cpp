@@ -164,8 +164,8 @@ void add_long_rate_cases(std::vector<StreamCase>& cases) {
   pan.rate.windows = true;
   cases.push_back(pan);
 
-  // The moving part leaves the CPB about half full, and the static part must
-  // then be padded up to the band
+  // The moving part leaves the CPB far from full, so only the window filler
+  // can hold the static part in the band
   StreamCase still = rate_case("rc_cbr_static_after_pan_320x240", "rate_long",
                                with_rate(sequence_jobs("rc_static_after_pan_320x240", 60), kRcModeCbr, 300000,
                                          300000));
