@@ -21,7 +21,7 @@ using pav_regs::kRcModeVbr;
 namespace {
 
 constexpr uint8_t kFillerHeader   = 0x0C;  // nal_ref_idc 0, nal_unit_type 12
-constexpr int     kSliceIdr       = 5;
+constexpr int     kFillerData     = 12;
 constexpr int     kSequenceSet    = 7;
 constexpr int     kPictureSet     = 8;
 constexpr size_t  kStartCodeBytes = 4;
@@ -252,7 +252,7 @@ bool measure_access_unit(const std::vector<uint8_t>& bytes, AccessUnitSize& size
       error = "empty NAL unit at byte " + std::to_string(span.first);
       return false;
     }
-    if (nal_type(bytes, span) != 12) {
+    if (nal_type(bytes, span) != kFillerData) {
       size.bytes += length;
       continue;
     }
