@@ -104,7 +104,7 @@ BufferTrace trace_buffer(const RateSettings& settings, size_t first, const std::
 
     fullness += rate;
     if (fullness < frames * unit) {
-      ++trace.underflows;
+      if (trace.underflows++ == 0) trace.first_underflow = first + index;
       errors.push_back("frame " + std::to_string(first + index) + ": CPB underflow, the access unit of " +
                        std::to_string(unit) + " bits is " + std::to_string((frames * unit - fullness) / frames) +
                        " bits short at its removal");
@@ -343,6 +343,7 @@ std::vector<std::string> check_rate(const StreamCase& entry, const std::vector<C
         std::printf(", %u windows, %u outside 5%%, worst %s from frame %zu", trace.windows, trace.windows_out,
                     percent(trace.worst_window).c_str(), trace.worst_start);
       }
+      if (trace.underflows != 0) std::printf(", first underflow at frame %zu", trace.first_underflow);
       std::printf("\n");
       if (checks.windows && settings.mode == kRcModeCbr) {
         if (trace.windows == 0) {

@@ -49,18 +49,19 @@ RateSettings rate_settings(const JobSpec& job);
 // buffer, in bits
 struct BufferTrace {
   RateSettings settings;
-  size_t       first          = 0;  // frame index of the first picture
-  size_t       pictures       = 0;
-  int64_t      lowest         = 0;  // fullness after a removal
-  int64_t      highest        = 0;  // fullness after an arrival
-  unsigned     underflows     = 0;
-  unsigned     overflows      = 0;
-  unsigned     windows        = 0;
-  unsigned     windows_out    = 0;
-  double       worst_window   = 0;  // percent off the bit rate
-  size_t       worst_start    = 0;
-  uint64_t     filler_bytes   = 0;
-  unsigned     filler_units   = 0;
+  size_t       first           = 0;  // frame index of the first picture
+  size_t       pictures        = 0;
+  int64_t      lowest          = 0;  // fullness after a removal
+  int64_t      highest         = 0;
+  unsigned     underflows      = 0;
+  size_t       first_underflow = 0;  // frame index, when there is one
+  unsigned     overflows       = 0;
+  unsigned     windows         = 0;
+  unsigned     windows_out     = 0;
+  double       worst_window    = 0;  // percent off the bit rate
+  size_t       worst_start     = 0;
+  uint64_t     filler_bytes    = 0;
+  unsigned     filler_units    = 0;
 };
 
 // -----------------------------------------------------------------------------
