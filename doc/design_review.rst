@@ -149,7 +149,7 @@ The findings are listed in the following table.
      - medium
      - Filler is also added whenever the trailing one-second total would
        fall below the band (encoder specification, section 9.4).
-     - rc_cbr_static_after_pan_320x240 of make test-top-rate-long (a
+     - rc_cbr_static_after_pan_320x240 of make test-top-rc-long (a
        static scene after a pan at 300 kbit/s) and rc_cbr_pan_320x240 check
        every one-second window from picture 10 on against the band, from the
        design's own stream. Both pass on the model and are listed as known
@@ -165,7 +165,7 @@ The findings are listed in the following table.
        zero residual, with a reserve for macroblocks in the pipeline (encoder
        specification, section 9.5).
      - rc_cbr_detail_after_static_320x240 (CBR) and rc_vbr_peak_320x240
-       (VBR) of make test-top-rate-long, a detailed scene after 40 static
+       (VBR) of make test-top-rc-long, a detailed scene after 40 static
        pictures at 300 kbit/s, and rc_vbr_peak_128x96 of make
        test-top-streams check the CPB for underflow from the design's own
        stream. They pass on the model and are listed as known failures of

@@ -325,29 +325,29 @@ rc_pan_96x64                     NumPy camera, seed 67             6      (-1.5,
 
 The cases are listed in the following table. Every rate case runs at 30
 pictures per second with MB_QP_BOUND 2, and the rate of a case is RC_BITRATE
-with RC_CPB_SIZE equal to it unless stated. The group ``rate`` runs in
-``make test-top-streams`` (``make test-top-rate-group``). The group
-``rate_long`` runs on the model and then on the design in ``make
-test-top-rate-long``, which is not part of ``make test`` because of its run
+with RC_CPB_SIZE equal to it unless stated. The group ``rc`` runs in
+``make test-top-streams`` (``make test-top-rc-group``). The group
+``rc_long`` runs on the model and then on the design in ``make
+test-top-rc-long``, which is not part of ``make test`` because of its run
 time.
 
 ==================================== ========= ===================================================== ==============
 Case                                 Group     Stimulus                                              Checks
 ==================================== ========= ===================================================== ==============
-rc_cbr_pan_320x240                   rate_long rc_pan_320x240, CBR at 500 kbit/s                     CPB, windows
-rc_cbr_static_after_pan_320x240      rate_long rc_static_after_pan_320x240, CBR at 300 kbit/s. The   CPB, windows
+rc_cbr_pan_320x240                   rc_long   rc_pan_320x240, CBR at 500 kbit/s                     CPB, windows
+rc_cbr_static_after_pan_320x240      rc_long   rc_static_after_pan_320x240, CBR at 300 kbit/s. The   CPB, windows
                                                pan leaves the CPB far from full (88 of 300 kbit in
                                                the model's stream), so the static scene is held in
                                                the band by the window filler, not by the filler
                                                against overflow
-rc_cbr_detail_after_static_320x240   rate_long rc_detail_after_static_320x240, CBR at 300 kbit/s     CPB
-rc_vbr_peak_320x240                  rate_long rc_detail_after_static_320x240, VBR at a peak of      CPB
+rc_cbr_detail_after_static_320x240   rc_long   rc_detail_after_static_320x240, CBR at 300 kbit/s     CPB
+rc_vbr_peak_320x240                  rc_long   rc_detail_after_static_320x240, VBR at a peak of      CPB
                                                300 kbit/s
-rc_vbr_peak_128x96                   rate      rc_pan_128x96, VBR at a peak of 40 kbit/s, CPB 60     CPB
+rc_vbr_peak_128x96                   rc        rc_pan_128x96, VBR at a peak of 40 kbit/s, CPB 60     CPB
                                                kbit, well under what the scene needs
-rc_refresh_128x96                    rate      rc_pan_128x96 at fixed QP with REFRESH_ENABLE         refresh
-rc_refresh_recovery_128x96           rate      as rc_refresh_128x96, decoded from P picture 5        recovery
-rc_reconfig_queued                   rate      rc_pan_128x96 and then rc_pan_96x64, four jobs        settings,
+rc_refresh_128x96                    rc        rc_pan_128x96 at fixed QP with REFRESH_ENABLE         refresh
+rc_refresh_recovery_128x96           rc        as rc_refresh_128x96, decoded from P picture 5        recovery
+rc_reconfig_queued                   rc        rc_pan_128x96 and then rc_pan_96x64, four jobs        settings,
                                                queued ahead: QP_P 30 and 34, CBR at 150 kbit/s with  refresh, CPB
                                                QP_P 24, VBR at 150 kbit/s with QP_P 32 and refresh
                                                from its second frame, 96x64 at fixed QP with
@@ -363,7 +363,7 @@ is checked there.
 (section 2), on sequences of its own.
 
 The figures of the model's streams, as the checker of the harness reports
-them in the model step of ``make test-top-rate-long`` and in ``make
+them in the model step of ``make test-top-rc-long`` and in ``make
 test-top-cases-model``, are given in the following table. The lowest
 fullness is that of the decoder's buffer after a removal, out of
 RC_CPB_SIZE. All-skip pictures are P pictures in which every macroblock is
@@ -381,11 +381,11 @@ rc_vbr_peak_320x240                  none              71,672 of 300,000   none 
 rc_vbr_peak_128x96                   none              55,554 of 60,000    none             0      0
 ==================================== ================= =================== ================ ====== ========
 
-``make test-top-rate-long`` took 8 min 35 s of wall time on a shared machine
+``make test-top-rc-long`` took 8 min 35 s of wall time on a shared machine
 under load, of which the model step took about 50 s. On the design of today
 the CBR cases stop at their first frame, because no CBR job ends, and the
 VBR case ran its 60 pictures in 6.5 million cycles, so the target will take
-longer once every case runs to its end. The group ``rate`` took 1 min of
+longer once every case runs to its end. The group ``rc`` took 1 min of
 wall time on its own.
 
 3.6 Known failures
@@ -396,7 +396,7 @@ fail, each with its reason. The harness reports a listed case that fails as
 KNOWN and does not fail the run, and reports a listed case that passes so
 that its line can be removed. A case that fails on the model alone is listed
 a second time as ``model/NAME``, which the model runs of ``make
-test-top-cases-model`` and ``make test-top-rate-long`` read in the same way.
+test-top-cases-model`` and ``make test-top-rc-long`` read in the same way.
 
 3.7 Cases not yet written
 -------------------------

@@ -134,7 +134,7 @@ int main(int argc, char** argv) {
   for (const StreamCase& entry : cases) {
     bool wanted = !picked.empty() ? std::find(picked.begin(), picked.end(), entry.name) != picked.end()
                   : !group.empty() ? entry.group == group
-                                   : entry.group != "rate_long";
+                                   : entry.group != "rc_long";
     if (!wanted) continue;
     ++run;
     std::printf("  run  %s\n", entry.name.c_str());

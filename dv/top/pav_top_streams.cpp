@@ -159,14 +159,14 @@ StreamCase rate_case(const std::string& name, const std::string& group, std::vec
 // Sixty pictures of 320x240 each, one group of their own because of their
 // run time
 void add_long_rate_cases(std::vector<StreamCase>& cases) {
-  StreamCase pan = rate_case("rc_cbr_pan_320x240", "rate_long",
+  StreamCase pan = rate_case("rc_cbr_pan_320x240", "rc_long",
                              with_rate(sequence_jobs("rc_pan_320x240", 60), kRcModeCbr, 500000, 500000));
   pan.rate.windows = true;
   cases.push_back(pan);
 
   // The moving part leaves the CPB far from full, so only the window filler
   // can hold the static part in the band
-  StreamCase still = rate_case("rc_cbr_static_after_pan_320x240", "rate_long",
+  StreamCase still = rate_case("rc_cbr_static_after_pan_320x240", "rc_long",
                                with_rate(sequence_jobs("rc_static_after_pan_320x240", 60), kRcModeCbr, 300000,
                                          300000));
   still.rate.windows = true;
@@ -174,11 +174,11 @@ void add_long_rate_cases(std::vector<StreamCase>& cases) {
 
   // The band may be left for up to a second at the cut, so only the CPB is
   // checked
-  cases.push_back(rate_case("rc_cbr_detail_after_static_320x240", "rate_long",
+  cases.push_back(rate_case("rc_cbr_detail_after_static_320x240", "rc_long",
                             with_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeCbr, 300000,
                                       300000)));
 
-  cases.push_back(rate_case("rc_vbr_peak_320x240", "rate_long",
+  cases.push_back(rate_case("rc_vbr_peak_320x240", "rc_long",
                             with_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeVbr, 300000,
                                       300000)));
 }
@@ -186,16 +186,16 @@ void add_long_rate_cases(std::vector<StreamCase>& cases) {
 void add_rate_cases(std::vector<StreamCase>& cases) {
   std::vector<JobSpec> refresh = sequence_jobs("rc_pan_128x96", 24);
   for (JobSpec& job : refresh) job.gop = gop(0, true);
-  StreamCase columns   = make_case("rc_refresh_128x96", "rate", refresh);
+  StreamCase columns   = make_case("rc_refresh_128x96", "rc", refresh);
   columns.rate.refresh = true;
   cases.push_back(columns);
 
   // Decoding starts at the fifth P picture, whose refresh column is 4
-  StreamCase recovery         = make_case("rc_refresh_recovery_128x96", "rate", refresh);
+  StreamCase recovery         = make_case("rc_refresh_recovery_128x96", "rc", refresh);
   recovery.rate.recovery_from = 5;
   cases.push_back(recovery);
 
-  cases.push_back(rate_case("rc_vbr_peak_128x96", "rate",
+  cases.push_back(rate_case("rc_vbr_peak_128x96", "rc",
                             with_rate(sequence_jobs("rc_pan_128x96", 24), kRcModeVbr, 40000, 60000)));
 
   // Four jobs queued ahead, each change due at its own frame: QP, CBR, VBR,
@@ -226,7 +226,7 @@ void add_rate_cases(std::vector<StreamCase>& cases) {
     changes[index].rc_bitrate  = 80000;
     changes[index].rc_cpb_size = 80000;
   }
-  StreamCase queued          = rate_case("rc_reconfig_queued", "rate", changes);
+  StreamCase queued          = rate_case("rc_reconfig_queued", "rc", changes);
   queued.jobs_ahead          = 4;
   queued.rate.refresh        = true;
   queued.rate.frame_settings = true;

@@ -21,7 +21,7 @@ STREAM_RUN     := $(STREAM_BIN) --seed 1 $(TOP_TB_RUN) +verilator+seed+1
 MODEL_CASES    := $(TOP_TB_BUILD)/model_cases
 
 .PHONY: test-top-cases-model test-top-streams test-top-stream-group test-top-corner-group \
-        test-top-robust-group test-top-rate-group test-top-rate-long \
+        test-top-robust-group test-top-rc-group test-top-rc-long \
         test-top-measure
 
 $(CASES_OUT)/%.nv12: $(CASES_DIR)/pav_cases.sh $(CASES_DIR)/pav_synth.py
@@ -54,18 +54,18 @@ test-top-corner-group: $(STREAM_BIN) $(STREAM_FILES)
 test-top-robust-group: $(STREAM_BIN) $(STREAM_FILES)
 	$(STREAM_RUN) --group robust
 
-test-top-rate-group: $(STREAM_BIN) $(STREAM_FILES)
-	$(STREAM_RUN) --group rate
+test-top-rc-group: $(STREAM_BIN) $(STREAM_FILES)
+	$(STREAM_RUN) --group rc
 
 # The four groups, side by side under make -j 2
-test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-group test-top-rate-group
+test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-group test-top-rc-group
 	@echo "PASS test-top-streams"
 
 # Sixty pictures of 320x240 per case, on the model and then on the design,
 # outside make test because of their run time
-test-top-rate-long: $(MODEL_CASES)/pav_top_model_cases $(STREAM_BIN) $(STREAM_FILES)
-	$< $(MODEL_CASES) --group rate_long --known-failures $(CURDIR)/dv/top/known_failures.tsv
-	$(STREAM_RUN) --group rate_long
+test-top-rc-long: $(MODEL_CASES)/pav_top_model_cases $(STREAM_BIN) $(STREAM_FILES)
+	$< $(MODEL_CASES) --group rc_long --known-failures $(CURDIR)/dv/top/known_failures.tsv
+	$(STREAM_RUN) --group rc_long
 
 # Figures against the requirements' targets, each printed as a FIGURE line
 test-top-measure: $(STREAM_BIN) $(STREAM_FILES)

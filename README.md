@@ -101,7 +101,7 @@ run time (known issues):
 ```
 make coverage
 make formal
-make test-top-rate-long
+make test-top-rc-long
 ```
 
 `make coverage` runs the tests of `make test` again with Verilator's line
@@ -111,7 +111,7 @@ branch points), merges the databases and reports line and branch coverage of
 90% of lines or branches, on a cover point that was never hit, and on a
 missing database or report section. `make formal` runs the SymbiYosys proofs
 of `dv/formal` and fails unless every proof passes. Both are described in
-sections 4 and 5 of the test plan. `make test-top-rate-long` runs the CBR
+sections 4 and 5 of the test plan. `make test-top-rc-long` runs the CBR
 and VBR cases of 60 pictures at 320x240 of section 3.5 of the test plan, on
 the model and then on the design.
 
