@@ -141,7 +141,7 @@ void add_robust_cases(std::vector<StreamCase>& cases) {
 // -----------------------------------------------------------------------------
 // Rate groups
 // -----------------------------------------------------------------------------
-std::vector<JobSpec> with_rate(std::vector<JobSpec> jobs, unsigned mode, uint32_t bitrate, uint32_t cpb_size) {
+std::vector<JobSpec> at_rate(std::vector<JobSpec> jobs, unsigned mode, uint32_t bitrate, uint32_t cpb_size) {
   for (JobSpec& job : jobs) {
     job.rc_mode     = rc_mode(mode, 30);
     job.rc_bitrate  = bitrate;
@@ -150,7 +150,7 @@ std::vector<JobSpec> with_rate(std::vector<JobSpec> jobs, unsigned mode, uint32_
   return jobs;
 }
 
-StreamCase rate_case(const std::string& name, const std::string& group, std::vector<JobSpec> jobs) {
+StreamCase rc_case(const std::string& name, const std::string& group, std::vector<JobSpec> jobs) {
   StreamCase entry  = make_case(name, group, std::move(jobs));
   entry.rate.buffer = true;
   return entry;
@@ -158,32 +158,32 @@ StreamCase rate_case(const std::string& name, const std::string& group, std::vec
 
 // Sixty pictures of 320x240 each, one group of their own because of their
 // run time
-void add_long_rate_cases(std::vector<StreamCase>& cases) {
-  StreamCase pan = rate_case("rc_cbr_pan_320x240", "rc_long",
-                             with_rate(sequence_jobs("rc_pan_320x240", 60), kRcModeCbr, 500000, 500000));
+void add_long_rc_cases(std::vector<StreamCase>& cases) {
+  StreamCase pan = rc_case("rc_cbr_pan_320x240", "rc_long",
+                             at_rate(sequence_jobs("rc_pan_320x240", 60), kRcModeCbr, 500000, 500000));
   pan.rate.windows = true;
   cases.push_back(pan);
 
   // The moving part leaves the CPB far from full, so only the window filler
   // can hold the static part in the band
-  StreamCase still = rate_case("rc_cbr_static_after_pan_320x240", "rc_long",
-                               with_rate(sequence_jobs("rc_static_after_pan_320x240", 60), kRcModeCbr, 300000,
+  StreamCase still = rc_case("rc_cbr_static_after_pan_320x240", "rc_long",
+                               at_rate(sequence_jobs("rc_static_after_pan_320x240", 60), kRcModeCbr, 300000,
                                          300000));
   still.rate.windows = true;
   cases.push_back(still);
 
   // The band may be left for up to a second at the cut, so only the CPB is
   // checked
-  cases.push_back(rate_case("rc_cbr_detail_after_static_320x240", "rc_long",
-                            with_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeCbr, 300000,
+  cases.push_back(rc_case("rc_cbr_detail_after_static_320x240", "rc_long",
+                            at_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeCbr, 300000,
                                       300000)));
 
-  cases.push_back(rate_case("rc_vbr_peak_320x240", "rc_long",
-                            with_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeVbr, 300000,
+  cases.push_back(rc_case("rc_vbr_peak_320x240", "rc_long",
+                            at_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeVbr, 300000,
                                       300000)));
 }
 
-void add_rate_cases(std::vector<StreamCase>& cases) {
+void add_rc_cases(std::vector<StreamCase>& cases) {
   std::vector<JobSpec> refresh = sequence_jobs("rc_pan_128x96", 24);
   for (JobSpec& job : refresh) job.gop = gop(0, true);
   StreamCase columns   = make_case("rc_refresh_128x96", "rc", refresh);
@@ -195,8 +195,8 @@ void add_rate_cases(std::vector<StreamCase>& cases) {
   recovery.rate.recovery_from = 5;
   cases.push_back(recovery);
 
-  cases.push_back(rate_case("rc_vbr_peak_128x96", "rc",
-                            with_rate(sequence_jobs("rc_pan_128x96", 24), kRcModeVbr, 40000, 60000)));
+  cases.push_back(rc_case("rc_vbr_peak_128x96", "rc",
+                            at_rate(sequence_jobs("rc_pan_128x96", 24), kRcModeVbr, 40000, 60000)));
 
   // Four jobs queued ahead, each change due at its own frame: QP, CBR, VBR,
   // refresh, a smaller size, fixed QP again and CBR again
@@ -226,7 +226,7 @@ void add_rate_cases(std::vector<StreamCase>& cases) {
     changes[index].rc_bitrate  = 80000;
     changes[index].rc_cpb_size = 80000;
   }
-  StreamCase queued          = rate_case("rc_reconfig_queued", "rc", changes);
+  StreamCase queued          = rc_case("rc_reconfig_queued", "rc", changes);
   queued.jobs_ahead          = 4;
   queued.rate.refresh        = true;
   queued.rate.frame_settings = true;
@@ -240,8 +240,8 @@ const std::vector<StreamCase>& stream_cases() {
     std::vector<StreamCase> list;
     add_stream_cases(list);
     add_robust_cases(list);
-    add_rate_cases(list);
-    add_long_rate_cases(list);
+    add_rc_cases(list);
+    add_long_rc_cases(list);
     return list;
   }();
   return cases;
