@@ -160,27 +160,27 @@ StreamCase rc_case(const std::string& name, const std::string& group, std::vecto
 // run time
 void add_long_rc_cases(std::vector<StreamCase>& cases) {
   StreamCase pan = rc_case("rc_cbr_pan_320x240", "rc_long",
-                             at_rate(sequence_jobs("rc_pan_320x240", 60), kRcModeCbr, 500000, 500000));
+                           at_rate(sequence_jobs("rc_pan_320x240", 60), kRcModeCbr, 500000, 500000));
   pan.rate.windows = true;
   cases.push_back(pan);
 
   // The moving part leaves the CPB far from full, so only the window filler
   // can hold the static part in the band
   StreamCase still = rc_case("rc_cbr_static_after_pan_320x240", "rc_long",
-                               at_rate(sequence_jobs("rc_static_after_pan_320x240", 60), kRcModeCbr, 300000,
-                                         300000));
+                             at_rate(sequence_jobs("rc_static_after_pan_320x240", 60), kRcModeCbr, 300000,
+                                     300000));
   still.rate.windows = true;
   cases.push_back(still);
 
   // The band may be left for up to a second at the cut, so only the CPB is
   // checked
   cases.push_back(rc_case("rc_cbr_detail_after_static_320x240", "rc_long",
-                            at_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeCbr, 300000,
-                                      300000)));
+                          at_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeCbr, 300000,
+                                  300000)));
 
   cases.push_back(rc_case("rc_vbr_peak_320x240", "rc_long",
-                            at_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeVbr, 300000,
-                                      300000)));
+                          at_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeVbr, 300000,
+                                  300000)));
 }
 
 void add_rc_cases(std::vector<StreamCase>& cases) {
@@ -196,7 +196,7 @@ void add_rc_cases(std::vector<StreamCase>& cases) {
   cases.push_back(recovery);
 
   cases.push_back(rc_case("rc_vbr_peak_128x96", "rc",
-                            at_rate(sequence_jobs("rc_pan_128x96", 24), kRcModeVbr, 40000, 60000)));
+                          at_rate(sequence_jobs("rc_pan_128x96", 24), kRcModeVbr, 40000, 60000)));
 
   // Four jobs queued ahead, each change due at its own frame: QP, CBR, VBR,
   // refresh, a smaller size, fixed QP again and CBR again
