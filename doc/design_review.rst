@@ -36,10 +36,18 @@ The findings are listed in the following table.
        (r-1, c+2), and S4 keeps its own line buffers.
      - timing_invariance of make test-top-streams codes one sequence at 0 and
        60 cycles of read latency and with random back-pressure and requires
-       identical bytes. The sequence cases, I and P pictures up to 1920x1080,
-       are bit-exact against the model, but no case checks that plane mode
-       away from column 0 or a last-column predictor from D occurs in them.
-       The interlock order is checked by test-ctrl.
+       identical bytes. The corner and robust groups run again at seed 2,
+       with other memory latency, back-pressure and register timing, against
+       the same model bytes. The sequence cases, I and P pictures up to
+       1920x1080, are bit-exact against the model, but no case checks that
+       plane mode away from column 0 or a last-column predictor from D occurs
+       in them. The interlock order is checked by test-ctrl. The final intra
+       4x4 modes that S3 keeps for the intra search of the next row are
+       entries of the same kind. intra4_directions_208x96 of make
+       test-top-streams codes I and P pictures at the same four memory
+       timings with identical bytes, and its stream must hold blocks whose
+       predicted mode comes from the I_NxN macroblock above (cover point
+       predicted_top_macroblock).
    * - R2
      - The source fetch read whole macroblock rows past the picture, so a
        tightly allocated buffer returned DECERR, and an IDR picture that
@@ -125,9 +133,14 @@ The findings are listed in the following table.
        vector with the source and codes P_L0_16x16 with residual when either
        SAD exceeds its threshold (encoder specification, section 7.3).
      - test-md checks the answer to the skip SADs on either side of both
-       thresholds, and test-tq checks the SADs of the real prediction. The
-       top-level colour-change and stripe cases of the test plan are not yet
-       written.
+       thresholds, and test-tq checks the SADs of the real prediction. At the
+       top level, skip_colour_change and skip_half_sample_stripes of make
+       test-top-streams match the model bit for bit and decode to the
+       reconstruction. The first fails unless early-skip macroblocks with
+       luma under its threshold are coded with residual because of Cb alone,
+       Cr alone and both, and the second unless an early-skip macroblock at a
+       half-sample vector is coded with residual after its integer skip SAD
+       passed.
    * - R10
      - Units with a closed clock gate did not see the synchronous reset, so a
        unit idle at reset resumed with stale state.

@@ -6,9 +6,11 @@
 #include <cstdio>
 #include <cstdlib>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
+#include "pav_top_cover.h"
 #include "pav_top_known.h"
 #include "pav_top_rate.h"
 #include "pav_top_streams.h"
@@ -59,13 +61,16 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
     frames[index].bytes = &results[index].bytes;
   }
 
-  for (const std::string& line : check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x)) {
+  std::set<std::string> cover_hit;
+  for (const std::string& line :
+       check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x, cover_hit)) {
     errors.push_back(line);
   }
   for (const std::string& line : check_rate(entry, frames, coded_jobs, folder + "/" + entry.name)) {
     errors.push_back("rate: " + line);
   }
   for (const std::string& line : unmet_needs(entry.needs, results, coded_jobs)) errors.push_back(line);
+  for (const std::string& line : unmet_cover(entry.needs, cover_hit)) errors.push_back(line);
 
   // Macroblock types of the P pictures, to show what each case exercises
   size_t total = 0, early = 0, skip = 0, intra = 0, intra4 = 0, intra4_all = 0, pcm = 0;
@@ -85,6 +90,10 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
   std::printf("    %zu P macroblocks: %zu early skip, %zu P_Skip, %zu I_16x16, %zu I_NxN; %zu I_NxN and "
               "%zu I_PCM in all\n",
               total, early, skip, intra, intra4, intra4_all, pcm);
+  if (!entry.needs.cover.empty()) {
+    std::printf("    %zu of %zu cover points hit\n", entry.needs.cover.size() - unmet_cover(entry.needs, cover_hit).size(),
+                entry.needs.cover.size());
+  }
   return errors;
 }
 
@@ -129,14 +138,25 @@ int main(int argc, char** argv) {
     cases.push_back(entry);
   }
 
-  // Without names or a group every case runs but the long rate group
-  size_t run = 0;
+  // Every cover point must be needed by some case
+  std::set<std::string> needed;
+  for (const StreamCase& entry : cases) needed.insert(entry.needs.cover.begin(), entry.needs.cover.end());
+  for (const std::string& point : intra4x4_cover_points()) {
+    if (needed.count(point) != 0) continue;
+    std::printf("  fail cover point %s is needed by no case\n", point.c_str());
+    failed.push_back(point);
+  }
+
+  // Names, or else a group, select the cases. Without either every case runs
+  // but the long rate control group.
+  std::set<std::string> selected(picked.begin(), picked.end());
+  size_t                count = 0;
   for (const StreamCase& entry : cases) {
-    bool wanted = !picked.empty() ? std::find(picked.begin(), picked.end(), entry.name) != picked.end()
-                  : !group.empty() ? entry.group == group
-                                   : entry.group != "rc_long";
+    bool wanted = !selected.empty() ? selected.count(entry.name) != 0
+                  : !group.empty()  ? entry.group == group
+                                    : entry.group != "rc_long";
     if (!wanted) continue;
-    ++run;
+    ++count;
     std::printf("  run  %s\n", entry.name.c_str());
     std::vector<std::string> errors = run_case(entry, range, folder);
     auto                     listed = known.find("model/" + entry.name);
@@ -153,9 +173,9 @@ int main(int argc, char** argv) {
     for (const std::string& line : errors) std::printf("    error %s\n", line.c_str());
     std::fflush(stdout);
   }
-  if (run == 0 || (!picked.empty() && run != picked.size())) {
-    std::printf("FAIL top cases on the model: unknown case or empty selection\n");
-    return 2;
+  if ((!selected.empty() && count != selected.size()) || count == 0) {
+    std::printf("  fail an argument names no case, or the selection is empty\n");
+    failed.push_back("selection");
   }
 
   std::string known_text;
@@ -167,7 +187,7 @@ int main(int argc, char** argv) {
     std::printf("NOTE top cases on the model: listed as known failures but passed:%s\n", passed_text.c_str());
   }
   if (failed.empty()) {
-    std::printf("PASS top cases on the model, %zu cases, %zu known failures\n", run, known_failed.size());
+    std::printf("PASS top cases on the model, %zu cases, %zu known failures\n", count, known_failed.size());
     return 0;
   }
   std::string list;

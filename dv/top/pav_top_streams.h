@@ -6,6 +6,7 @@
 #define PAV_TOP_STREAMS_H
 
 #include <cstdint>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -52,6 +53,10 @@ struct CaseNeeds {
   bool ipcm         = false;  // some macroblock is I_PCM
   bool far_off      = false;  // blocks predicted from wholly outside every edge
   bool skip_then_intra = false;  // an early-skip macroblock followed by an intra one
+  bool chroma_skip_rejected      = false;  // early skips coded with residual on Cb, on Cr and on both
+  bool half_sample_skip_rejected = false;  // early skip at a half-sample vector coded with residual
+  // Intra 4x4 cover points that the parse of the case's own stream must hit
+  std::vector<std::string> cover;
 };
 
 // Rate control checks made on the coded stream itself, never on the model
@@ -136,6 +141,11 @@ std::vector<std::string> vector_range_errors(const pav_model::FrameResult& frame
 std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
                                      const std::vector<JobSpec>& jobs);
 
+// The skip rejections a case needs, measured by predicting every early-skip
+// macroblock at its final vector from the model's reference
+std::vector<std::string> unmet_skip_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
+                                          const std::vector<JobSpec>& jobs);
+
 pav_model::Picture to_model_picture(const Nv12& frame);
 
 // One frame that ended with a status record, as seen by the decoder checks
@@ -151,10 +161,15 @@ struct CodedFrame {
 // Splits the frames into runs that start at an IDR picture and hold no abort,
 // reset or size change, decodes each run and compares every picture with the
 // model's reconstruction and the design's. Each run is also parsed down to its
-// coded vectors, which must stay in range. Returns one line per error.
+// coded vectors and intra 4x4 modes, and the vectors must stay in range. The
+// intra 4x4 cover points of the parsed pictures are added to cover_hit.
+// Returns one line per error.
 std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frames,
                                             const std::vector<JobSpec>& jobs, const std::string& stem,
-                                            int search_range_x);
+                                            int search_range_x, std::set<std::string>& cover_hit);
+
+// One line per cover point that the case needs and its stream did not hit
+std::vector<std::string> unmet_cover(const CaseNeeds& needs, const std::set<std::string>& cover_hit);
 
 // Frame type, number and QP fields of a status record against the model
 int model_frame_type(const pav_model::FrameResult& frame);

@@ -6,14 +6,15 @@ CASES_DIR      := dv/tests/cases
 CASES_OUT      := $(BUILD)/cases
 STREAM_CASES   := testsrc_352x288 testsrc2_640x360 testsrc2_1920x1080 smptebars_250x134 \
                   smptebars_640x360 mandelbrot_352x288 pan_352x288 pan_302x170 rotate_640x360 \
-                  edges_352x288 skipintra_320x192 noise_64x48 rc_pan_320x240 rc_static_after_pan_320x240 \
+                  edges_352x288 skipintra_320x192 noise_64x48 directions_208x96 text_184x58 \
+                  colour_256x144 stripes_256x144 rc_pan_320x240 rc_static_after_pan_320x240 \
                   rc_detail_after_static_320x240 rc_pan_128x96 rc_pan_96x64
 STREAM_FILES   := $(addprefix $(CASES_OUT)/,$(addsuffix .nv12,$(STREAM_CASES)))
-STREAM_CPP     := dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp dv/top/pav_top_stream_run.cpp \
-                  dv/top/pav_top_rate.cpp \
+STREAM_CPP     := dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp dv/top/pav_top_cover.cpp \
+                  dv/top/pav_top_stream_run.cpp dv/top/pav_top_rate.cpp \
                   dv/top/pav_top_cases.cpp \
                   dv/top/pav_top_measure.cpp dv/top/pav_top_clk_probe.cpp \
-                  dv/top/pav_top_pipe_probe.cpp
+                  dv/top/pav_top_pipe_probe.cpp dv/top/pav_top_skip_needs.cpp
 STREAM_SV      := dv/top/pav_clk_probe.sv dv/top/pav_pipe_probe.sv dv/top/pav_state_probe.sv
 STREAM_BUILD   := $(TOP_TB_BUILD)/streams
 STREAM_BIN     := $(STREAM_BUILD)/Vpav_top
@@ -21,8 +22,9 @@ STREAM_RUN     := $(STREAM_BIN) --seed 1 $(TOP_TB_RUN) +verilator+seed+1
 MODEL_CASES    := $(TOP_TB_BUILD)/model_cases
 
 .PHONY: test-top-cases-model test-top-streams test-top-stream-group test-top-corner-group \
-        test-top-robust-group test-top-rc-group test-top-rc-long \
+        test-top-robust-group test-top-intra4-group test-top-rc-group test-top-rc-long \
         test-top-measure
+.PHONY: test-top-corner-group-seed2 test-top-robust-group-seed2 test-top-seeds
 
 $(CASES_OUT)/%.nv12: $(CASES_DIR)/pav_cases.sh $(CASES_DIR)/pav_synth.py
 	$(CASES_DIR)/pav_cases.sh $* $@
@@ -30,7 +32,8 @@ $(CASES_OUT)/%.nv12: $(CASES_DIR)/pav_cases.sh $(CASES_DIR)/pav_synth.py
 # The cases on the model alone: model streams decoded by ffmpeg, vector
 # range and the stimulus conditions of each case
 MODEL_CASES_CPP := dv/top/pav_top_model_cases.cpp dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp \
-                   dv/top/pav_top_rate.cpp dv/top/pav_top_known.cpp
+                   dv/top/pav_top_cover.cpp dv/top/pav_top_skip_needs.cpp dv/top/pav_top_rate.cpp \
+                   dv/top/pav_top_known.cpp
 
 $(MODEL_CASES)/pav_top_model_cases: $(MODEL_CASES_CPP) $(wildcard dv/top/*.h) $(MODEL_SRC) $(MODEL_HDR)
 	mkdir -p $(@D)
@@ -54,11 +57,33 @@ test-top-corner-group: $(STREAM_BIN) $(STREAM_FILES)
 test-top-robust-group: $(STREAM_BIN) $(STREAM_FILES)
 	$(STREAM_RUN) --group robust
 
+test-top-intra4-group: $(STREAM_BIN) $(STREAM_FILES)
+	$(STREAM_RUN) --group intra4
+
 test-top-rc-group: $(STREAM_BIN) $(STREAM_FILES)
 	$(STREAM_RUN) --group rc
 
-# The four groups, side by side under make -j 2
-test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-group test-top-rc-group
+# Further seeds. A seed draws the memory model's latencies and back-pressure
+# and the simulator's initial state, and above seed 1 it spreads the
+# software's register accesses and polls. Any case or group runs at a list of
+# seeds, for example
+#   make test-top-seeds SEEDS="2 3" SELECT="--test far_off_edges"
+SEEDS         ?= 2 3
+SELECT        ?= --group corner
+stream_run_at  = $(STREAM_BIN) --seed $(1) $(TOP_TB_RUN) +verilator+seed+$(1)
+
+test-top-corner-group-seed2: $(STREAM_BIN) $(STREAM_FILES)
+	$(call stream_run_at,2) --group corner
+
+test-top-robust-group-seed2: $(STREAM_BIN) $(STREAM_FILES)
+	$(call stream_run_at,2) --group robust
+
+test-top-seeds: $(STREAM_BIN) $(STREAM_FILES)
+	set -e; $(foreach seed,$(SEEDS),$(call stream_run_at,$(seed)) $(SELECT);)
+
+# The five groups and the second seed, side by side under make -j 2
+test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-group test-top-intra4-group \
+                  test-top-rc-group test-top-corner-group-seed2 test-top-robust-group-seed2
 	@echo "PASS test-top-streams"
 
 # Sixty pictures of 320x240 per case, on the model and then on the design,

@@ -76,8 +76,8 @@ router, the simulator and the equivalence checker are kept in `tools/`.
 The top-level tests of `make test` are `test-top` (registers, queues,
 interrupt, resets and races), `test-top-encode` (short encodes against the
 model at the default and the 64-bit bus build), `test-top-streams` (the
-sequence, corner, robustness and short rate control cases of
-`doc/test_plan.rst`),
+sequence, corner, robustness, intra 4x4 and short rate control cases of
+`doc/test_plan.rst`, the corner and robustness cases at a second seed),
 `test-top-cases-model` (the same cases on the model alone) and
 `test-top-measure` (the figures of the requirements). Their sequences are
 generated into `build/cases` by the scripts in `dv/tests/cases`. Top-level
@@ -112,7 +112,7 @@ branch points), merges the databases and reports line and branch coverage of
 missing database or report section. `make formal` runs the SymbiYosys proofs
 of `dv/formal` and fails unless every proof passes. Both are described in
 sections 4 and 5 of the test plan. `make test-top-rc-long` runs the CBR
-and VBR cases of 60 pictures at 320x240 of section 3.5 of the test plan, on
+and VBR cases of 60 pictures at 320x240 of section 3.6 of the test plan, on
 the model and then on the design.
 
 ## Status
@@ -129,9 +129,15 @@ NumPy sub-sample pans and rotations, QP 0 and 51, I_PCM fallback (also with a
 lowered limit), vectors far off every picture edge, ring wrap and ring-full
 stall, SLVERR on reads and writes in mid-frame and on the last writes of a
 frame, reset in mid-frame, configuration changes with jobs queued, equal
-streams at 0 and 60 cycles of read latency with back-pressure, and an
-early-skip macroblock followed by an intra one. The harness runs each case on
-one seed.
+streams at 0 and 60 cycles of read latency with back-pressure, an
+early-skip macroblock followed by an intra one, a colour change at equal luma
+and one-sample stripes under a half-sample skip vector. The two skip cases
+fail unless the model's early-skip macroblocks include rejections on Cb
+alone, Cr alone and both, and at a half-sample vector after an integer skip
+SAD that passed. The corner and robustness cases run at seeds 1 and 2, which
+differ in memory latency and back-pressure, initial state and the timing of
+register accesses and polls. `make test-top-seeds` runs any case at further
+seeds.
 
 Intra 4x4 macroblocks (I_NxN) are coded in I and P pictures. The intra
 search chooses the sixteen modes and `J_I4` in S2, mode decision weighs
@@ -140,7 +146,13 @@ block by block from the final reconstruction, nine cycles per block. The
 transform keeps the final modes of the row above in a line buffer of its own,
 from which it forms the prediction-mode syntax and which the intra search
 reads for its own predicted modes. The top-level harness runs the model with
-its intra 4x4 search, so every top-level comparison includes I_NxN.
+its intra 4x4 search, so every top-level comparison includes I_NxN. The
+harness's own CAVLC parser derives the mode of every 4x4 block from the
+coded flag and remainder, and the intra 4x4 cases (directional textures of
+every mode, stripes, glyphs, 208 and 184 samples wide, I_NxN beside inter
+macroblocks in P pictures, QP 6) must hit every cover point of the mode
+prediction and of the sample availability at the picture edges in the
+design's own stream.
 
 The following table gives the state of each part.
 
@@ -283,10 +295,9 @@ Each line gives an open point and its reason.
     loop read one bit past the end of the range, which Verilator reads as
     0, so only a four-state run could show it. It is listed in
     `dv/mutants/known.tsv` as well.
-14. The test plan cases of section 3.7 are not written: the colour change
-    at equal luma and the one-sample stripes under a half-sample skip
-    vector, and CABAC I_PCM at QP 0. The top-level harness runs one seed
-    per case.
+14. The top-level cases of section 3.8 of the test plan are not written:
+    CABAC I_PCM at QP 0. The sequence and intra 4x4 groups run at seed 1
+    only.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
@@ -316,7 +327,7 @@ Each line gives an open point and its reason.
     not collected, because `make coverage` has not been run since the merge.
     The transform has no cover points for its intra 4x4 loop, and
     `make test-tq` counts the same cases from its expected results instead.
-21. The rate control cases of section 3.5 of the test plan pass on the model
+21. The rate control cases of section 3.6 of the test plan pass on the model
     and are listed in `dv/top/known_failures.tsv` until CBR, VBR and column
     refresh are built, because the design's streams differ from the model's.
     With the fixed-QP rate control of today, no CBR job ends: the first
