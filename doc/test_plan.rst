@@ -501,10 +501,9 @@ Case                                 Group     Stimulus                         
 ==================================== ========= ===================================================== ==============
 rc_cbr_pan_320x240                   rc_long   rc_pan_320x240, CBR at 500 kbit/s                     CPB, windows
 rc_cbr_static_after_pan_320x240      rc_long   rc_static_after_pan_320x240, CBR at 300 kbit/s. The   CPB, windows
-                                               pan leaves the CPB far from full (88 of 300 kbit in
-                                               the model's stream), so the static scene is held in
-                                               the band by the window filler, not by the filler
-                                               against overflow
+                                               pan leaves the CPB short of full (211 of 300 kbit
+                                               before the cut in the model's stream), and filler
+                                               must then hold the static scene in the band
 rc_cbr_detail_after_static_320x240   rc_long   rc_detail_after_static_320x240, CBR at 300 kbit/s     CPB
 rc_vbr_peak_320x240                  rc_long   rc_detail_after_static_320x240, VBR at a peak of      CPB
                                                300 kbit/s
@@ -538,12 +537,12 @@ P_Skip, which a static scene gives without any forcing.
 Case                                 Worst window      Lowest fullness     Filler           Forced All-skip
                                                        (bits)              (bytes, units)          pictures
 ==================================== ================= =================== ================ ====== ========
-rc_cbr_pan_320x240                   -2.04%            277,400 of 500,000  2,768 in 2       0      0
-rc_cbr_static_after_pan_320x240      -3.12%            57,480 of 300,000   35,435 in 29     0      22
-rc_cbr_detail_after_static_320x240   +16.55%, not      55,944 of 300,000   26,550 in 10     0      18
+rc_cbr_pan_320x240                   -3.12%            394,482 of 500,000  1,541 in 14      0      0
+rc_cbr_static_after_pan_320x240      -3.12%            126,712 of 300,000  34,194 in 22     0      21
+rc_cbr_detail_after_static_320x240   +64.20%, not      71,512 of 300,000   35,936 in 22     0      27
                                      checked
-rc_vbr_peak_320x240                  none              71,672 of 300,000   none             0      14
-rc_vbr_peak_128x96                   none              55,554 of 60,000    none             0      0
+rc_vbr_peak_320x240                  none              71,528 of 300,000   none             0      29
+rc_vbr_peak_128x96                   none              56,869 of 60,000    none             0      0
 ==================================== ================= =================== ================ ====== ========
 
 ``make test-top-rc-long`` took 8 min 35 s of wall time on a shared machine

@@ -203,8 +203,8 @@ void add_long_rc_cases(std::vector<StreamCase>& cases) {
   pan.rate.windows = true;
   cases.push_back(pan);
 
-  // The moving part leaves the CPB far from full, so only the window filler
-  // can hold the static part in the band
+  // The moving part leaves the CPB short of full, and filler must then hold
+  // the static part in the band
   StreamCase still = rc_case("rc_cbr_static_after_pan_320x240", "rc_long",
                              at_rate(sequence_jobs("rc_static_after_pan_320x240", 60), kRcModeCbr, 300000,
                                      300000));
