@@ -563,7 +563,7 @@ longer once every case runs to its end. The group ``rc`` took 1 min of
 wall time on its own.
 
 3.7 Rate cases
-------------
+--------------
 
 ``make test-top-rate`` runs the group ``rate`` on the design against the
 model, with the checks of section 3.3 and the checks below, computed from the
