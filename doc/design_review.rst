@@ -165,10 +165,9 @@ The findings are listed in the following table.
      - rc_cbr_static_after_pan_320x240 of make test-top-rc-long (a
        static scene after a pan at 300 kbit/s) and rc_cbr_pan_320x240 check
        every one-second window from picture 10 on against the band, from the
-       design's own stream. Both pass on the model and are listed as known
-       failures of the design until CBR rate control is built.
-       test-model-ffmpeg and test-model-rate check the windows of the model
-       alone.
+       design's own stream. Both pass, bit-exact against the model, with a
+       worst window of -3.12%. test-model-ffmpeg and test-model-rate check
+       the windows of the model alone.
    * - R13
      - A detailed scene after a static one, at a low frame QP, overflowed the
        frame's share of the CPB, which then underflowed.
