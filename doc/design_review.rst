@@ -180,9 +180,11 @@ The findings are listed in the following table.
        (VBR) of make test-top-rc-long, a detailed scene after 40 static
        pictures at 300 kbit/s, and rc_vbr_peak_128x96 of make
        test-top-streams check the CPB for underflow from the design's own
-       stream. They pass on the model and are listed as known failures of
-       the design until CBR and VBR rate control are built. test-model-rate
-       runs the case on the model alone.
+       stream. All three pass on the model. On the design they are listed as
+       known failures: each differs from the model where the model lifts the
+       macroblock QP near the frame's limit, and in VBR the design's stream
+       underflows the CPB from picture 41 on. test-model-rate runs the case
+       on the model alone.
    * - R14
      - With a status queue as deep as the job queue, a fifth frame ended
        with no free status entry and its record was lost.

@@ -555,12 +555,10 @@ rc_vbr_peak_320x240                  none              71,528 of 300,000   none 
 rc_vbr_peak_128x96                   none              56,869 of 60,000    none             0      0
 ==================================== ================= =================== ================ ====== ========
 
-``make test-top-rc-long`` took 8 min 35 s of wall time on a shared machine
-under load, of which the model step took about 50 s. On the design of today
-the CBR cases stop at their first frame, because no CBR job ends, and the
-VBR case ran its 60 pictures in 6.5 million cycles, so the target will take
-longer once every case runs to its end. The group ``rc`` took 1 min of
-wall time on its own.
+The design step of ``make test-top-rc-long`` took 14 min 20 s of wall time
+on a shared machine under load (13 min 34 s of CPU time, 6.4 to 6.7 million
+cycles per case), and the model step about 1 min. The group ``rc`` took
+1 min 22 s of wall time on its own.
 
 3.7 Rate cases
 --------------

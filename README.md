@@ -356,13 +356,15 @@ Each line gives an open point and its reason.
 21. An aborted frame is counted by rate control when the abort comes after
     the frame's access unit size has reached it, and the model is not run on
     such a case. No top-level case aborts a CBR or VBR frame.
-22. The rate control cases of section 3.6 of the test plan pass on the model
-    and are listed in `dv/top/known_failures.tsv` until CBR, VBR and column
-    refresh are built, because the design's streams differ from the model's.
-    With the fixed-QP rate control of today, no CBR job ends: the first
-    CBR job of each case (the first job of the 320x240 cases, the third of
-    `rc_reconfig_queued`) gives no status record within the harness's limit
-    of 20,000 cycles plus 3,000 per macroblock. VBR jobs end.
+22. The rate control cases of section 3.6 of the test plan pass on the
+    model. On the design, `rc_vbr_peak_128x96`, `rc_vbr_peak_320x240` and
+    `rc_cbr_detail_after_static_320x240` differ from the model where the
+    model lifts the macroblock QP to 51 near the frame's bit limit (encoder
+    specification, section 9.5), and the design's stream of
+    `rc_vbr_peak_320x240` underflows the CPB at 8 pictures from picture 41
+    on. They are listed in `dv/top/known_failures.tsv`. `make
+    test-top-rc-long` is not part of `make check` because its design step
+    takes about 14 minutes.
 23. Column refresh does not let a decoder that starts at a P picture recover
     within one refresh period (`rc_refresh_recovery_128x96`, listed as a
     known failure of the model as well). The intra macroblocks of the
