@@ -8,7 +8,8 @@ Purchase-AVC Design Review Findings
 The architecture was reviewed before design work by working concrete cases
 through it: requests that meet on the same state, full queues, errors and
 resets in mid-operation, and its cycle and traffic budgets. A second pass over
-the plan and the requirements added the findings R9 to R14. Each finding is
+the plan and the requirements added the findings R9 to R14, and the integration
+of the CABAC path added R15 and R16. Each finding is
 kept below with its failing case, severity, the fix and the test or run that
 covers it. A finding whose test needs a part that is not built yet says so.
 
@@ -113,8 +114,11 @@ The findings are listed in the following table.
        model's reconstruction (test-model-ffmpeg). The sequence cases of make
        test-top-streams, whose IDR pictures hold intra 16x16 macroblocks with
        and without residual, match the model and decode to the
-       reconstruction. Varying macroblock QP needs rate control, which is not
-       built.
+       reconstruction. The cases of the group cabac of make
+       test-top-streams code the same kinds of picture under CABAC, where the
+       context of mb_qp_delta follows the same rule, but with fixed QP every
+       mb_qp_delta is 0 and they are listed as known failures until CABAC is
+       built. Varying macroblock QP needs rate control, which is not built.
    * - R8
      - Early-skip macroblocks still ran the coarse search, so the search
        clock enable was asserted in 23 to 29% of cycles on a static scene.
@@ -155,7 +159,15 @@ The findings are listed in the following table.
      - medium
      - Under CABAC the I_PCM decision uses a stated upper bound on the CABAC
        length (encoder specification, section 7.5).
-     - Not built yet: CABAC. The case is in the test plan.
+     - test-tq checks the bound that the transform reports under CABAC
+       against the model's bound and re-codes macroblocks over the limit as
+       I_PCM. cabac_ipcm_bound_qp0 of make test-top-streams codes a QP 0 picture
+       whose macroblock 0 has a CAVLC length of 1,588 bits and a CABAC bound
+       of 10,361 bits against IPCM_LIMIT 3,200, shown on the model, and
+       requires it to be I_PCM and the stream to equal the model's.
+       cabac_ipcm_mid_slice and cabac_encode_ipcm_128x96 (make
+       test-top-encode, both bus widths) place I_PCM macroblocks in
+       mid-slice in I and P pictures.
    * - R12
      - With filler only at CPB overflow, a static scene after a half-full CPB
        kept a one-second CBR window 50% under the target.
@@ -195,3 +207,25 @@ The findings are listed in the following table.
      - test-ctrl pushes five jobs, reads no status until all are done and
        expects five records in order. test-top runs the same case at the
        ports (status_queue_full).
+   * - R15
+     - cabac_zero_words sent as coded bits pass emulation prevention, which
+       inserts 0x03 only ahead of a following byte of the same NAL unit. The
+       last word then ended the NAL unit in 0x00, which clause 7.4.1 does not
+       allow.
+     - medium
+     - The zero words go out as raw groups ``00 00 03`` after the packer has
+       flushed the slice bytes, and the NAL size N of encoder specification
+       section 3.5 is counted behind emulation prevention before them.
+     - test-ec codes CABAC pictures of dense, highly probable levels that
+       need 3,110 zero words in all and matches the model byte for byte.
+   * - R16
+     - Under CABAC the coder holds outstanding bits and never writes the
+       first bit of an engine start, so a bit count taken at the macroblock
+       mark is not bits(k) of encoder specification section 9.2, which
+       counts renormalization shifts.
+     - medium
+     - Not fixed. The coder must report the bits it has counted but not
+       written at each macroblock mark. Only rate control modes other than
+       fixed QP read the count.
+     - test-ec compares every count with the model's and reports the
+       differing CABAC counts as a known issue (README).

@@ -57,14 +57,20 @@ test-md        decisions with I_NxN against I_16x16 and the inter types in I and
 test-mc        every quarter and eighth position, far-off vectors, both ranges
 test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
                level clip, CAVLC length against the model kernels with
-               neighbour counts, skip runs and prediction modes, length 0 at
-               the skip vector, I_PCM re-coding also at QP 0, the intra 4x4
-               closed loop in all nine modes at every picture edge with and
-               without top-right samples, prediction-mode syntax with final
-               neighbours, top-row modes port
+               neighbour counts, skip runs and prediction modes, CABAC length
+               bound against the model's bound (also for intra 4x4 and the
+               last macroblock of a picture), length 0 at the skip vector,
+               I_PCM re-coding under both entropy modes and at QP 0, the
+               intra 4x4 closed loop in all nine modes at every picture edge
+               with and without top-right samples, prediction-mode syntax
+               with final neighbours, top-row modes port
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
-               emulation prevention
+               emulation prevention; CABAC frames through the binarizer and
+               coder against the model's coder (I and P, QP 0 to 51, I_PCM,
+               levels past the CAVLC clip, cabac_zero_words, filler, an
+               abort, a return to CAVLC), the clock gate of the unused path
+               closed in every frame
 test-ec-cabac  CABAC coder bit for bit against the model's coder: decisions on
                random and repeated contexts, bypass runs steered into
                outstanding runs of several hundred bits, terminate bins, I_PCM
@@ -107,7 +113,7 @@ the reconstruction. It is part of ``make test``.
 ``make test-model-rate`` runs CBR on the model over sequences of
 ``dv/tests/cases`` at 320x240: a pan at 500 kbit/s (every one-second window
 from picture 10 on within ±5%), the static test card after a pan and the
-detailed scene after a static one of section 3.6 at 300 kbit/s. It checks the
+detailed scene after a static one of section 3.7 at 300 kbit/s. It checks the
 CPB of every case from the access unit sizes and reports the forced
 macroblocks and pictures. It is part of ``make test``.
 
@@ -130,10 +136,10 @@ follows:
   reset or size change with no message, and every decoded picture equals the
   model's and the design's reconstruction, cropped, byte for byte;
 * the harness parses every run down to its coded vectors and intra 4x4 modes
-  with a CAVLC parser of its own, and no vector leaves the range of the build
-  (±SEARCH_RANGE_X by ±32 samples). Where the bytes equal the model's, the
-  parsed types, vectors and intra 4x4 modes must equal the model's records,
-  which checks the parser;
+  with a parser of its own (CAVLC and CABAC), and no vector leaves the range
+  of the build (±SEARCH_RANGE_X by ±32 samples). Where the bytes equal the
+  model's, the parsed types, vectors and intra 4x4 modes must equal the
+  model's records, which checks the parser;
 * no AXI burst leaves the buffers the case allocated;
 * the stimulus reaches the corner the case is named for, measured on the
   model's records (an I_PCM macroblock, blocks predicted from wholly outside
@@ -210,6 +216,9 @@ text_184x58          NumPy glyphs, seed 23                      2      scroll by
 colour_256x144       NumPy static texture, seed 37              3      chroma only, see below
 stripes_256x144      NumPy camera and stripes, seed 41          3      (-1.5, -1.5), see below
 pan_320x240          NumPy camera, seed 19                      60     (1.35, -0.55), 0.12 degree
+checker_96x64        NumPy macroblock checkerboard              3      chroma inverted per frame
+pcmpatch_128x96      NumPy texture and noise macroblocks,       3      (1.5, 0) per frame
+                     seed 19
 ==================== ========================================== ====== ==========================
 
 Each frame of edges_352x288 is the previous frame moved by a whole-sample
@@ -241,11 +250,12 @@ test-top-encode``, default and 64-bit bus builds): stream headers, an early
 read and write error, a ring stall, a decode by ffmpeg and two short model
 comparisons (80x56 at QP 26 and 28, 120x64 at QP 30). The sequence cases are
 in the groups ``stream`` (``make test-top-stream-group``), ``corner`` (``make
-test-top-corner-group``), ``robust`` (``make test-top-robust-group``) and
-``intra4`` (``make test-top-intra4-group``, section 3.4).
+test-top-corner-group``), ``robust`` (``make test-top-robust-group``),
+``intra4`` (``make test-top-intra4-group``, section 3.4) and ``cabac``
+(``make test-top-cabac-group``, section 3.5).
 In the table below the cases named seq form the group stream,
 qp0_mandelbrot to skip_half_sample_stripes form corner, and the rest form
-robust. ``make test-top-streams`` runs all four groups at seed 1, and the
+robust. ``make test-top-streams`` runs all five groups at seed 1, and the
 groups corner and robust again at seed 2 (``make test-top-corner-group-seed2``
 and ``make test-top-robust-group-seed2``). Unless stated, the memory answers
 reads in 0 to 20 cycles with 10% back-pressure on every channel, and two jobs
@@ -411,7 +421,75 @@ except predicted_other_intra and top_right_last_column, because it has no
 smooth area and its last column holds 8 samples repeated.
 ``make test-top-cases-model`` fails when a cover point is needed by no case.
 
-3.5 Measurements
+3.5 CABAC cases
+---------------
+
+The cases of the group ``cabac`` (``make test-top-cabac-group``, part of
+``make test-top-streams``) code with CODING.ENTROPY_MODE 1 and are checked as
+in section 3.1. The parser of the harness reads CABAC slice data as a decoder
+does (clauses 9.3.1 and 9.3.3), with binarization, context selection and
+neighbour state of its own and the model's copy of the standard's tables
+(rangeTabLPS, transIdxLPS and transIdxMPS, m and n). Besides the types and
+vectors it counts the bins of every coeff_abs_level_minus1 suffix and notes
+where each I_PCM macroblock lies in its slice. On the model's streams of
+every case below it agrees with the model's records in every macroblock, and
+ffmpeg decodes the same streams to the model's reconstruction (``make
+test-top-cases-model``).
+
+The cases are listed in the following table. Unless stated, the memory
+answers as in section 3.3.
+
+============================ ==================================================================
+Case                         Stimulus and condition
+============================ ==================================================================
+cabac_rotate_640x360         rotate_640x360, first three frames
+cabac_pan_352x288            pan_352x288, first three frames
+cabac_crop_pan_302x170       pan_302x170, first three frames, cropped
+cabac_far_off_edges          edges_352x288 at QP 16, blocks predicted from wholly outside every
+                             picture edge
+cabac_early_skip_then_intra  skipintra_320x192 at QP_I 12, reads of 0 to 60 cycles and 30%
+                             back-pressure, an early-skip macroblock followed by an intra one
+cabac_qp0_escape             checker_96x64 at QP 0 with IPCM_LIMIT 65535, an IDR and a P
+                             picture each with a coeff_abs_level_minus1 suffix of at least 21
+                             bins (levels of 1,038 and more)
+cabac_qp51_escape            checker_96x64 at QP 51, an IDR and a P picture each with a suffix
+                             of at least 9 bins (levels of 30 and more)
+cabac_ipcm_mid_slice         pcmpatch_128x96 at QP 26 and 28, an IDR and a P picture each with
+                             an I_PCM macroblock ahead of the last one of the slice
+cabac_ipcm_bound_qp0         pcmpatch_128x96 at QP 0, macroblock 0 within IPCM_LIMIT by its
+                             CAVLC length and over it by its CABAC bound, and coded as I_PCM
+cabac_ring_wrap_small        pan_302x170 into a 2,048-byte ring, which must wrap
+cabac_ring_full_late_read    pan_302x170 into a 1,024-byte ring drained 5,000 cycles after
+                             STATUS.RING_STALLED is seen
+============================ ==================================================================
+
+Two short cases are in the group ``encode`` and so run at the default and at
+the 64-bit bus build of ``make test-top-encode``: cabac_encode_crop_302x170
+(pan_302x170, an IDR and a P picture, cropped) and cabac_encode_ipcm_128x96
+(pcmpatch_128x96, an IDR and a P picture, each with an I_PCM macroblock in
+mid-slice).
+
+Two sequences are written for these cases by ``pav_synth.py``. The sequence
+checker_96x64 is a checkerboard of black and white macroblocks whose Cb and
+Cr take the opposite extremes (0 and 255), and its chroma checkerboard is
+inverted in every frame while the luma stays. Every intra and inter
+prediction of chroma is then the opposite colour, which gives the largest
+chroma DC levels that the QP allows. The sequence pcmpatch_128x96 is a
+low-contrast texture that moves by 1.5 samples per frame, with uniform noise
+in every fifth macroblock (where 3 x column + row + frame is 2 modulo 5).
+Under CABAC at QP 26 the noise macroblocks exceed IPCM_LIMIT, while their
+neighbours stay well below it.
+
+The condition of cabac_ipcm_bound_qp0 is measured on the model. Macroblock 0
+of the IDR picture has no neighbour, so its inputs do not depend on the
+entropy mode, and the harness codes the first picture a second time with
+ENTROPY_MODE 0 to read its CAVLC length. With the sequence as written, that
+macroblock has a CAVLC length of 1,588 bits and a CABAC bound of 10,361 bits
+against the limit of 3,200, as ``make test-top-cases-model`` prints. The
+suffix conditions are counted by the parser on the stream, which must equal
+the model's.
+
+3.6 Measurements
 ----------------
 
 ``make test-top-measure`` runs the group ``measure``. Each case prints a line
@@ -431,14 +509,28 @@ measure_reference_reads         bytes requested on the AR channel with IDs 0 and
 measure_static_enables          share of clock edges with the enable of the clock gate  20%
                                 asserted in u_ime, u_fme, u_intra and u_tq over the P
                                 frames of smptebars_640x360
+measure_cabac_entropy_cycles    cycles with the S4 entropy group busy (start to done)   360
+                                per P macroblock, rotate_640x360 under CABAC, every
+                                read answered in exactly 60 cycles
+measure_entropy_gates           enabled cycles of every clock gate whose instance path  0
+                                contains "cavlc" while coding CABAC, and of every gate
+                                whose path contains "cabac" while coding CAVLC,
+                                pan_302x170, an IDR and a P picture in each mode
 =============================== ======================================================= ==========
 
 The clock enables are counted by ``dv/top/pav_clk_probe.sv``, which is bound
 into every instance of ``pav_clk_gate`` and reports its instance path and
 counts through DPI-C. Every gate is printed, and a unit without a gate fails
-the case.
+the case. The stage occupancy comes from ``dv/top/pav_pipe_probe.sv``, bound
+into the pipeline control.
 
-3.6 Rate control cases
+The two CABAC measurements also check their frames as a sequence case, so
+that a figure counts only when the design codes the model's CABAC stream.
+measure_entropy_gates finds the gates of the two paths by name only. It
+fails when no gate path contains "cavlc" or "cabac", when a gate of a path
+never opens in its own mode, and when it opens in the other.
+
+3.7 Rate control cases
 ----------------------
 
 The rate control cases run the design with RC_MODE, RC_BITRATE, RC_CPB_SIZE
@@ -560,7 +652,7 @@ on a shared machine under load (13 min 34 s of CPU time, 6.4 to 6.7 million
 cycles per case), and the model step about 1 min. The group ``rc`` took
 1 min 22 s of wall time on its own.
 
-3.7 Rate cases
+3.8 Rate cases
 --------------
 
 ``make test-top-rate`` runs the group ``rate`` on the design against the
@@ -590,26 +682,19 @@ The CPB check follows the leaky bucket of the encoder specification, section
 ``F`` times the access unit sizes with filler, less ``(k + 1) R``, and must
 stay within 0 and ``F B``. In VBR the level does not go below 0.
 
-3.8 Known failures
+3.9 Known failures
 ------------------
 
 ``dv/top/known_failures.tsv`` lists the top-level cases that are expected to
 fail, each with its reason. The harness reports a listed case that fails as
 KNOWN and does not fail the run, and reports a listed case that passes so
 that its line can be removed. A line whose name ends in ``@`` and a seed
-(``far_off_edges@2``) applies at that seed only. A case that fails on the
-model alone is listed a second time as ``model/NAME``, which the model runs of
-``make test-top-cases-model`` and ``make test-top-rc-long`` read in the same
-way.
-
-3.9 Cases not yet written
--------------------------
-
-The following cases of the encoder specification have no top-level test yet.
-
-* Under CABAC at QP 0, a macroblock whose CAVLC length is under the I_PCM
-  limit but whose CABAC bound is over it is coded as I_PCM (encoder
-  specification, section 7.5).
+(``far_off_edges@2``) applies at that seed only. ``make
+test-top-cases-model`` reads the same list, reports a listed case that fails
+on the model as KNOWN, and notes a listed case that passes on the model,
+because the list is kept for the design run. A case that fails on the model
+itself is listed a second time as ``model/NAME``, which the model runs of
+``make test-top-cases-model`` and ``make test-top-rc-long`` look up first.
 
 4. Coverage
 ===========

@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <exception>
 #include <map>
 #include <set>
 #include <string>
@@ -61,9 +62,10 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
     frames[index].bytes = &results[index].bytes;
   }
 
-  std::set<std::string> cover_hit;
+  std::set<std::string>      cover_hit;
+  std::vector<ParsedPicture> parsed;
   for (const std::string& line :
-       check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x, cover_hit)) {
+       check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x, cover_hit, &parsed)) {
     errors.push_back(line);
   }
   for (const std::string& line : check_rate(entry, frames, coded_jobs, folder + "/" + entry.name)) {
@@ -71,6 +73,7 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
   }
   for (const std::string& line : unmet_needs(entry.needs, results, coded_jobs)) errors.push_back(line);
   for (const std::string& line : unmet_cover(entry.needs, cover_hit)) errors.push_back(line);
+  for (const std::string& line : unmet_stream_needs(entry.needs, parsed)) errors.push_back(line);
 
   // Macroblock types of the P pictures, to show what each case exercises
   size_t total = 0, early = 0, skip = 0, intra = 0, intra4 = 0, intra4_all = 0, pcm = 0;
@@ -100,35 +103,36 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::string              folder = "build/top/model_cases";
-  std::string              group;
-  std::string              known_path;
-  std::vector<std::string> picked;
-  for (int index = 1; index < argc; ++index) {
+  std::string           folder     = argc > 1 ? argv[1] : "build/top/model_cases";
+  std::string           known_path = "dv/top/known_failures.tsv";
+  int                   range      = 64;
+  std::set<std::string> selected;
+
+  std::string           group;
+
+  // Further arguments select cases by name, or else by group. Without either
+  // every case runs but the long rate control group.
+  for (int index = 2; index < argc; ++index) {
     std::string argument = argv[index];
-    if (argument == "--group" && index + 1 < argc) {
-      group = argv[++index];
-    } else if (argument == "--known-failures" && index + 1 < argc) {
+    if (argument == "--known-failures" && index + 1 < argc) {
       known_path = argv[++index];
-    } else if (index == 1) {
-      folder = argument;
+    } else if (argument == "--group" && index + 1 < argc) {
+      group = argv[++index];
     } else {
-      picked.push_back(argument);
+      selected.insert(argument);
     }
   }
 
-  // A case that fails on the model itself is listed as "model/NAME"
+  // The design harness's list, for cases the model cannot code yet
   std::map<std::string, std::string> known;
   std::string                        known_error;
-  if (!known_path.empty() && !load_known_failures(known_path, known, known_error)) {
+  if (!load_known_failures(known_path, known, known_error)) {
     std::printf("FAIL top cases on the model: known-failure list: %s\n", known_error.c_str());
     return 2;
   }
 
-  int                      range = 64;
   std::vector<std::string> failed;
   std::vector<std::string> known_failed;
-  std::vector<std::string> known_passed;
   std::vector<StreamCase>  cases = stream_cases();
   for (const char* sequence : {"rotate_640x360", "smptebars_640x360"}) {
     StreamCase entry;
@@ -137,6 +141,12 @@ int main(int argc, char** argv) {
     entry.jobs  = sequence_jobs(sequence, sequence[0] == 'r' ? 5 : 6);
     cases.push_back(entry);
   }
+  StreamCase cabac;
+  cabac.name  = "measure_cabac_rotate_640x360";
+  cabac.group = "measure";
+  cabac.jobs  = sequence_jobs("rotate_640x360", 5);
+  for (JobSpec& job : cabac.jobs) job.coding |= pav_regs::coding(1, 0, 0, 0, 0);
+  cases.push_back(cabac);
 
   // Every cover point must be needed by some case
   std::set<std::string> needed;
@@ -147,10 +157,7 @@ int main(int argc, char** argv) {
     failed.push_back(point);
   }
 
-  // Names, or else a group, select the cases. Without either every case runs
-  // but the long rate control group.
-  std::set<std::string> selected(picked.begin(), picked.end());
-  size_t                count = 0;
+  size_t count = 0;
   for (const StreamCase& entry : cases) {
     bool wanted = !selected.empty() ? selected.count(entry.name) != 0
                   : !group.empty()  ? entry.group == group
@@ -158,33 +165,34 @@ int main(int argc, char** argv) {
     if (!wanted) continue;
     ++count;
     std::printf("  run  %s\n", entry.name.c_str());
-    std::vector<std::string> errors = run_case(entry, range, folder);
-    auto                     listed = known.find("model/" + entry.name);
-    if (listed == known.end()) {
-      std::printf("  %s %s\n", errors.empty() ? "pass" : "fail", entry.name.c_str());
-      if (!errors.empty()) failed.push_back(entry.name);
-    } else if (!errors.empty()) {
+    std::vector<std::string> errors;
+    try {
+      errors = run_case(entry, range, folder);
+    } catch (const std::exception& failure) {
+      errors.push_back(std::string("model: ") + failure.what());
+    }
+    // A case that fails on the model itself is listed as "model/NAME"
+    auto listed = known.find("model/" + entry.name);
+    if (listed == known.end()) listed = known.find(entry.name);
+    if (errors.empty()) {
+      std::printf("  pass %s%s\n", entry.name.c_str(),
+                  listed == known.end() ? "" : ", listed as a known failure of the design run");
+    } else if (listed != known.end()) {
       std::printf("  KNOWN %s: %s\n", entry.name.c_str(), listed->second.c_str());
       known_failed.push_back(entry.name);
     } else {
-      std::printf("  pass %s, listed as a known failure on the model\n", entry.name.c_str());
-      known_passed.push_back(entry.name);
+      std::printf("  fail %s\n", entry.name.c_str());
+      failed.push_back(entry.name);
     }
     for (const std::string& line : errors) std::printf("    error %s\n", line.c_str());
     std::fflush(stdout);
   }
-  if ((!selected.empty() && count != selected.size()) || count == 0) {
-    std::printf("  fail an argument names no case, or the selection is empty\n");
-    failed.push_back("selection");
-  }
-
   std::string known_text;
   for (const std::string& name : known_failed) known_text += " " + name;
   if (!known_failed.empty()) std::printf("KNOWN top cases on the model:%s\n", known_text.c_str());
-  std::string passed_text;
-  for (const std::string& name : known_passed) passed_text += " " + name;
-  if (!known_passed.empty()) {
-    std::printf("NOTE top cases on the model: listed as known failures but passed:%s\n", passed_text.c_str());
+  if ((!selected.empty() && count != selected.size()) || count == 0) {
+    std::printf("  fail an argument names no case\n");
+    failed.push_back("selection");
   }
   if (failed.empty()) {
     std::printf("PASS top cases on the model, %zu cases, %zu known failures\n", count, known_failed.size());

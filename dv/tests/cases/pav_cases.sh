@@ -64,6 +64,8 @@ case $name in
   colour_256x144)      synth colour --width 256 --height 144 --frames 3 --seed 37 ;;
   stripes_256x144)     synth stripes --width 256 --height 144 --frames 3 --seed 41 \
                          --pan-x -1.5 --pan-y -1.5 ;;
+  checker_96x64)       synth checker --width 96 --height 64 --frames 3 ;;
+  pcmpatch_128x96)     synth noisepatch --width 128 --height 96 --frames 3 --seed 19 --pan-x 1.5 ;;
   pan_320x240)         synth camera --width 320 --height 240 --frames 60 --seed 19 \
                          --pan-x 1.35 --pan-y -0.55 --rotate 0.12 --noise 1 ;;
   bars_after_pan_320x240)

@@ -75,9 +75,10 @@ router, the simulator and the equivalence checker are kept in `tools/`.
 
 The top-level tests of `make test` are `test-top` (registers, queues,
 interrupt, resets and races), `test-top-encode` (short encodes against the
-model at the default and the 64-bit bus build), `test-top-streams` (the
-sequence, corner, robustness, intra 4x4 and short rate control cases of
-`doc/test_plan.rst`, the corner and robustness cases at a second seed),
+model at the default and the 64-bit bus build, with two short CABAC
+sequences), `test-top-streams` (the sequence, corner, robustness, intra 4x4,
+CABAC and short rate control cases of `doc/test_plan.rst`, the corner and
+robustness cases at a second seed),
 `test-top-cases-model` (the same cases on the model alone), `test-top-rate`
 (CBR and column refresh against the model, with the CPB and one-second window
 checks) and `test-top-measure` (the figures of the requirements). Their sequences are
@@ -113,7 +114,7 @@ branch points), merges the databases and reports line and branch coverage of
 missing database or report section. `make formal` runs the SymbiYosys proofs
 of `dv/formal` and fails unless every proof passes. Both are described in
 sections 4 and 5 of the test plan. `make test-top-rc-long` runs the CBR
-and VBR cases of 60 pictures at 320x240 of section 3.6 of the test plan, on
+and VBR cases of 60 pictures at 320x240 of section 3.7 of the test plan, on
 the model and then on the design.
 
 ## Status
@@ -139,6 +140,9 @@ SAD that passed. The corner and robustness cases run at seeds 1 and 2, which
 differ in memory latency and back-pressure, initial state and the timing of
 register accesses and polls. `make test-top-seeds` runs any case at further
 seeds.
+The CABAC cases (the group `cabac` of `make test-top-streams`, two cases of
+`make test-top-encode` and two measurements) are written and listed as known
+failures until CABAC is built (known issues).
 
 Intra 4x4 macroblocks (I_NxN) are coded in I and P pictures. The intra
 search chooses the sixteen modes and `J_I4` in S2, mode decision weighs
@@ -167,14 +171,14 @@ The following table gives the state of each part.
 | Intra search | 16x16, chroma and 4x4 modes | `make test-intra` |
 | Mode decision | built, with the forced-intra and forced-skip inputs | `make test-md` |
 | Motion compensation | built | `make test-mc` |
-| Transform, quantization, reconstruction | built with the CAVLC length, the I_PCM re-coding and the intra 4x4 loop | `make test-tq` |
+| Transform, quantization, reconstruction | built with the CAVLC length, the CABAC bound, the I_PCM re-coding and the intra 4x4 loop | `make test-tq` |
 | Deblocking and reconstruction writer | built | `make test-dbk` |
-| Entropy coder (CAVLC), headers, ring writer | built | `make test-ec` |
-| CABAC arithmetic coder and context store | built, not yet instantiated by the entropy coder | `make test-ec-cabac` |
-| CABAC binarizer | built, not yet instantiated in the entropy coder | `make test-ec-cabac-bin` |
+| Entropy coder (CAVLC and CABAC), headers, ring writer | built, CABAC bit counts for rate control open (known issue 17) | `make test-ec` |
+| CABAC arithmetic coder and context store | built, in the entropy coder | `make test-ec-cabac` |
+| CABAC binarizer | built, in the entropy coder | `make test-ec-cabac-bin` |
 | Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh; without the forced modes of the frame bit limit | `make test-rc`, `make test-top-rate` |
 | Whole encoder, I and P pictures, CAVLC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
-| CABAC slice data in the entropy coder, forced modes of rate control | specified, not built | none |
+| Forced modes of rate control | specified, not built | none |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac`, `make test-model-rate` |
 
 ## Measured results
@@ -190,6 +194,7 @@ per unit in `tools/README.rst`.
 |---|---|---|---|
 | Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 361.3 cycles (missed) | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
+| Entropy stage under CABAC, P frames of 640x360 at 60-cycle latency | 360 cycles per macroblock | not measured, CABAC not built (known failure) | `make test-top-measure` |
 | Search, intra and transform enables on a static scene | 20% of cycles each | integer search 22.8%, fractional search 0.0%, intra search 0.8%, transform 46.4% (two missed) | `make test-top-measure` |
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 302 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
@@ -201,7 +206,7 @@ per unit in `tools/README.rst`.
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (transform with intra 4x4) and 0.03 ns (integer search), 0.09 ns for mode decision and 0.10 ns for the intra search after intra 4x4, the other units not repeated on the merged tree. The CABAC coder on its own meets it with 0.24 ns, rate control with 0.20 ns | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec-cabac`, `make synth-rc` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision) and 0.04 ns (integer search, and the transform with intra 4x4 and the CABAC bound), 0.10 ns for the intra search after intra 4x4, 0.24 ns for the entropy coder with both CABAC modules, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -1.96% worst (CAVLC), -2.87% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
@@ -281,9 +286,11 @@ Each line gives an open point and its reason.
    motion compensation unit tests do not run at that profile. The profile
    that `make test-ime` uses was measured with testbench readers, not with
    the real units.
-8. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
-   transform, 0.04 ns for the integer search. Rate control met it with 0.08 ns
-   and 0.20 ns in two runs of `make synth-rc` on nearly the same design.
+8. The setup margins at 96 MHz are small: 0.01 ns for mode decision, 0.04
+   ns for the integer search and the transform (0.02 to 0.18 ns in the runs
+   of `make synth-tq` as its CABAC length bound changed). Rate control met
+   it with 0.08 ns and 0.20 ns in two runs of `make synth-rc` on nearly the
+   same design.
 9. The synthesis warning check of `make synth` waives a read past the end of
    an array in the transform and constant register bits in several units,
    listed in `tools/synth_waivers.tsv`. Those of the transform are listed as
@@ -320,22 +327,29 @@ Each line gives an open point and its reason.
     `dv/mutants/known.tsv` as well. M83 and M89 survive `make test-rc`. Each
     sends a value through a branch that assigns the same value (a QP equal to
     QP_MAX, a shortfall of 0), so both look equivalent by reading, but no
-    proof has been run. They are listed in `dv/mutants/known.tsv`.
-14. The top-level cases of section 3.9 of the test plan are not written:
-    CABAC I_PCM at QP 0. The sequence, intra 4x4 and rate groups run at seed
-    1 only.
+    proof has been run. They are listed in `dv/mutants/known.tsv`. M95
+    survives `make test-ec`: it sets the value of the zero-length raw
+    element that flushes the packer at the CABAC slice end, and a raw
+    element leaves only as many bytes as its length, so it looks equivalent
+    by reading. No proof has been run, and it is listed in
+    `dv/mutants/known.tsv`.
+14. The sequence, intra 4x4, CABAC and rate groups of the top level run at
+    seed 1 only.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
-17. The CABAC coder forwards an ELEM_MB_END mark once every bit written
-    before it (clause 9.3.4.2 PutBit order) has left, so a bit count taken at
-    the mark counts written bits. `bits(k)` of `doc/encoder.rst` section 9.2
-    counts renormalization shifts instead. The two differ by the outstanding
-    bits, by the first bit of each engine start, which is never written, and
-    by the three bits that end a flush. The entropy coder must derive
-    `bits(k)` another way before rate control other than fixed QP runs under
-    CABAC. CBR and VBR run at the top level under CAVLC only.
+17. Under CABAC the bit count that the entropy coder reports to rate control
+    is not `bits(k)` of `doc/encoder.rst` section 9.2. The coder forwards an
+    ELEM_MB_END mark once every bit written before it has left, so the count
+    taken at the mark is of written bits, while `bits(k)` counts
+    renormalization shifts. The two differ by the outstanding bits, by the
+    first bit of each engine start, which is never written, and by the three
+    bits that end a flush. `make test-ec` compares every count with the
+    model's and reports the differing CABAC counts as KNOWN (180 counts in
+    each of its two runs). The coder must report the bits it has counted
+    but not written at each mark before CBR or VBR runs under CABAC. CBR and
+    VBR run at the top level under CAVLC only.
 18. Deliberate test bugs M71, M78 and M81 of `dv/mutants/table.tsv` survive
     `make test-intra`, `make test-tq` and `make test-md`. M71 adds a loop
     pass that writes past the source block of the intra 4x4 search, and M78
@@ -356,7 +370,15 @@ Each line gives an open point and its reason.
 21. An aborted frame is counted by rate control when the abort comes after
     the frame's access unit size has reached it, and the model is not run on
     such a case. No top-level case aborts a CBR or VBR frame.
-22. The rate control cases of section 3.6 of the test plan pass on the
+22. The CABAC cases of the top level fail and are listed in
+    `dv/top/known_failures.tsv`, because the design does not code CABAC
+    yet. The entropy coder's checker stops the run when the first frame with
+    ENTROPY_MODE 1 starts. The model's streams of the same cases pass `make
+    test-top-cases-model`, which reads the same list. `measure_entropy_gates`
+    also fails because the entropy coder has one clock gate and no gate has
+    "cavlc" or "cabac" in its instance path, so the probe cannot tell the two
+    entropy paths apart.
+23. The rate control cases of section 3.7 of the test plan pass on the
     model. On the design, `rc_vbr_peak_128x96`, `rc_vbr_peak_320x240` and
     `rc_cbr_detail_after_static_320x240` differ from the model where the
     model lifts the macroblock QP to 51 near the frame's bit limit (encoder
@@ -365,7 +387,7 @@ Each line gives an open point and its reason.
     on. They are listed in `dv/top/known_failures.tsv`. `make
     test-top-rc-long` is not part of `make check` because its design step
     takes about 14 minutes.
-23. Column refresh does not let a decoder that starts at a P picture recover
+24. Column refresh does not let a decoder that starts at a P picture recover
     within one refresh period (`rc_refresh_recovery_128x96`, listed as a
     known failure of the model as well). The intra macroblocks of the
     refresh column are predicted from the column to their left, which the
