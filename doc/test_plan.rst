@@ -113,7 +113,7 @@ the reconstruction. It is part of ``make test``.
 ``make test-model-rate`` runs CBR on the model over sequences of
 ``dv/tests/cases`` at 320x240: a pan at 500 kbit/s (every one-second window
 from picture 10 on within ±5%), the static test card after a pan and the
-detailed scene after a static one of section 3.8 at 300 kbit/s. It checks the
+detailed scene after a static one of section 3.7 at 300 kbit/s. It checks the
 CPB of every case from the access unit sizes and reports the forced
 macroblocks and pictures. It is part of ``make test``.
 
@@ -530,33 +530,129 @@ measure_entropy_gates finds the gates of the two paths by name only. It
 fails when no gate path contains "cavlc" or "cabac", when a gate of a path
 never opens in its own mode, and when it opens in the other.
 
-3.7 Known failures
-------------------
+3.7 Rate control cases
+----------------------
 
-``dv/top/known_failures.tsv`` lists the top-level cases that are expected to
-fail, each with its reason. The harness reports a listed case that fails as
-KNOWN and does not fail the run, and reports a listed case that passes so
-that its line can be removed. A line whose name ends in ``@`` and a seed
-(``far_off_edges@2``) applies at that seed only. ``make
-test-top-cases-model`` reads the same list, reports a listed case that fails
-on the model as KNOWN, and notes a listed case that passes on the model,
-because the list is kept for the design run.
+The rate control cases run the design with RC_MODE, RC_BITRATE, RC_CPB_SIZE
+and GOP.REFRESH_ENABLE set per job, and every frame is checked as in section
+3.1: bit-exact against the model, and decoded by ffmpeg to the design's
+reconstruction. The rate rules are then checked a second time on the
+design's own stream by ``dv/top/pav_top_rate.cpp``, which uses no model
+value. It splits each access unit at its start codes, checks every filler
+data NAL unit (header ``0x0C``, bytes ``0xFF`` and a final ``0x80``) and
+parses the slices with the harness's CAVLC parser. The checks are the
+following:
 
-3.8 Cases not yet written
--------------------------
+* CPB. The decoder's buffer of the encoder specification, section 9.4, is
+  followed from the access unit sizes, filler included. It starts full, gains
+  RC_BITRATE per second and loses each access unit at its removal. Under CBR
+  it must never hold more than RC_CPB_SIZE after a removal (overflow), and
+  under CBR and VBR an access unit must have arrived whole at its removal
+  (underflow). Under VBR the arrival pauses while the buffer is full. The
+  buffer starts again at every job whose rate settings differ from the job
+  before.
+* Windows. Under CBR the bits of every F consecutive pictures (F =
+  RC_MODE.FRAME_RATE), filler included, are within 5% of RC_BITRATE, for
+  every window that starts 10 or more pictures after the settings took
+  effect.
+* Forced modes. The case prints the P pictures in which every macroblock is
+  P_Skip, the intra 16x16 macroblocks without a non-zero level (the form of a
+  forced intra macroblock) and the coded macroblocks at QP 51, with the
+  model's count of forced macroblocks beside them. These are reported, not
+  checked.
+* Refresh. In every P picture whose job sets REFRESH_ENABLE, column
+  ``(j - 1) mod W`` is intra in every row, where ``j`` counts the P pictures
+  since the last IDR picture in the stream. In every W consecutive refreshing
+  P pictures every column is wholly intra at least once.
+* Recovery. The stream is decoded from a chosen P picture on, with the
+  parameter sets of its IDR picture and nothing else before it (``ffmpeg -ec
+  0 -flags2 +showall``). Every picture from one refresh period (W P pictures)
+  after the start must equal the reconstruction. Messages of the decoder
+  about missing references are expected and kept in the log.
+* Settings. Each picture has its job's size, is an IDR picture exactly when
+  the size changes, and has its job's QP_I or QP_P as slice QP under fixed
+  QP. The first picture of new rate settings has the slice QP with which
+  rate control starts (QP_P for a P picture, QP_P - 2 clipped to QP_MIN and
+  QP_MAX for an IDR picture). Filler data appears under CBR only.
 
-The following cases of the encoder specification have no top-level test yet.
+The rate sequences come from ``dv/tests/cases/pav_synth.py`` and are listed
+in the following table. A cut sequence switches to a second camera on its
+own texture at the given frame.
 
-* CBR at 300 kbit/s with a static test card from frame 20 on. Every
-  one-second window after the first ten frames stays within ±5% of the
-  target (encoder specification, section 9.4).
-* CBR at 320x240 and 300 kbit/s, a long static scene followed by a detailed
-  one. The CPB never underflows (encoder specification, section 9.5).
+================================ ================================= ====== ====================================
+Sequence                         Source                            Frames Motion
+================================ ================================= ====== ====================================
+rc_pan_320x240                   NumPy camera, seed 41             60     (1.35, -0.55), 0.12 degree, noise 1
+rc_static_after_pan_320x240      NumPy cut at 20, seeds 43 and 47  60     (2.1, 0.8), noise 1, then static
+rc_detail_after_static_320x240   NumPy cut at 40, seeds 53 and 59  60     static, then (3.3, -2.7),
+                                                                          0.6 degree, noise 6
+rc_pan_128x96                    NumPy camera, seed 61             24     (0.75, 0.5), noise 1
+rc_pan_96x64                     NumPy camera, seed 67             6      (-1.5, 0.25), noise 1
+================================ ================================= ====== ====================================
 
-The two CBR cases run on the model in ``make test-model-rate``. The design
-runs CBR on the pan only (section 3.9).
+The cases are listed in the following table. Every rate case runs at 30
+pictures per second with MB_QP_BOUND 2, and the rate of a case is RC_BITRATE
+with RC_CPB_SIZE equal to it unless stated. The group ``rc`` runs in
+``make test-top-streams`` (``make test-top-rc-group``). The group
+``rc_long`` runs on the model and then on the design in ``make
+test-top-rc-long``, which is not part of ``make test`` because of its run
+time.
 
-3.9 Rate cases
+==================================== ========= ===================================================== ==============
+Case                                 Group     Stimulus                                              Checks
+==================================== ========= ===================================================== ==============
+rc_cbr_pan_320x240                   rc_long   rc_pan_320x240, CBR at 500 kbit/s                     CPB, windows
+rc_cbr_static_after_pan_320x240      rc_long   rc_static_after_pan_320x240, CBR at 300 kbit/s. The   CPB, windows
+                                               pan leaves the CPB short of full (211 of 300 kbit
+                                               before the cut in the model's stream), and filler
+                                               must then hold the static scene in the band
+rc_cbr_detail_after_static_320x240   rc_long   rc_detail_after_static_320x240, CBR at 300 kbit/s     CPB
+rc_vbr_peak_320x240                  rc_long   rc_detail_after_static_320x240, VBR at a peak of      CPB
+                                               300 kbit/s
+rc_vbr_peak_128x96                   rc        rc_pan_128x96, VBR at a peak of 40 kbit/s, CPB 60     CPB
+                                               kbit, well under what the scene needs
+rc_refresh_128x96                    rc        rc_pan_128x96 at fixed QP with REFRESH_ENABLE         refresh
+rc_refresh_recovery_128x96           rc        as rc_refresh_128x96, decoded from P picture 5        recovery
+rc_reconfig_queued                   rc        rc_pan_128x96 and then rc_pan_96x64, four jobs        settings,
+                                               queued ahead: QP_P 30 and 34, CBR at 150 kbit/s with  refresh, CPB
+                                               QP_P 24, VBR at 150 kbit/s with QP_P 32 and refresh
+                                               from its second frame, 96x64 at fixed QP with
+                                               refresh, QP_P 20 without it, and CBR at 80 kbit/s
+                                               with QP_P 36
+==================================== ========= ===================================================== ==============
+
+In the cut sequences the detailed scene is far over its picture target, so
+the one-second band may be left for up to a second at the cut. Only the CPB
+is checked there.
+
+``make test-model-rate`` runs CBR cases of the same kind on the model alone
+(section 2), on sequences of its own.
+
+The figures of the model's streams, as the checker of the harness reports
+them in the model step of ``make test-top-rc-long`` and in ``make
+test-top-cases-model``, are given in the following table. The lowest
+fullness is that of the decoder's buffer after a removal, out of
+RC_CPB_SIZE. All-skip pictures are P pictures in which every macroblock is
+P_Skip, which a static scene gives without any forcing.
+
+==================================== ================= =================== ================ ====== ========
+Case                                 Worst window      Lowest fullness     Filler           Forced All-skip
+                                                       (bits)              (bytes, units)          pictures
+==================================== ================= =================== ================ ====== ========
+rc_cbr_pan_320x240                   -3.12%            394,482 of 500,000  1,541 in 14      0      0
+rc_cbr_static_after_pan_320x240      -3.12%            126,712 of 300,000  34,194 in 22     0      21
+rc_cbr_detail_after_static_320x240   +64.20%, not      71,512 of 300,000   35,936 in 22     0      27
+                                     checked
+rc_vbr_peak_320x240                  none              71,528 of 300,000   none             0      29
+rc_vbr_peak_128x96                   none              56,869 of 60,000    none             0      0
+==================================== ================= =================== ================ ====== ========
+
+The design step of ``make test-top-rc-long`` took 14 min 20 s of wall time
+on a shared machine under load (13 min 34 s of CPU time, 6.4 to 6.7 million
+cycles per case), and the model step about 1 min. The group ``rc`` took
+1 min 22 s of wall time on its own.
+
+3.8 Rate cases
 --------------
 
 ``make test-top-rate`` runs the group ``rate`` on the design against the
@@ -585,6 +681,20 @@ The CPB check follows the leaky bucket of the encoder specification, section
 9.4: ``F`` times the encoder buffer level after picture ``k`` is the sum of
 ``F`` times the access unit sizes with filler, less ``(k + 1) R``, and must
 stay within 0 and ``F B``. In VBR the level does not go below 0.
+
+3.9 Known failures
+------------------
+
+``dv/top/known_failures.tsv`` lists the top-level cases that are expected to
+fail, each with its reason. The harness reports a listed case that fails as
+KNOWN and does not fail the run, and reports a listed case that passes so
+that its line can be removed. A line whose name ends in ``@`` and a seed
+(``far_off_edges@2``) applies at that seed only. ``make
+test-top-cases-model`` reads the same list, reports a listed case that fails
+on the model as KNOWN, and notes a listed case that passes on the model,
+because the list is kept for the design run. A case that fails on the model
+itself is listed a second time as ``model/NAME``, which the model runs of
+``make test-top-cases-model`` and ``make test-top-rc-long`` look up first.
 
 4. Coverage
 ===========

@@ -13,6 +13,7 @@
 
 #include "pav_top_cover.h"
 #include "pav_top_known.h"
+#include "pav_top_rate.h"
 #include "pav_top_streams.h"
 
 namespace {
@@ -67,6 +68,9 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
        check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x, cover_hit, &parsed)) {
     errors.push_back(line);
   }
+  for (const std::string& line : check_rate(entry, frames, coded_jobs, folder + "/" + entry.name)) {
+    errors.push_back("rate: " + line);
+  }
   for (const std::string& line : unmet_needs(entry.needs, results, coded_jobs)) errors.push_back(line);
   for (const std::string& line : unmet_cover(entry.needs, cover_hit)) errors.push_back(line);
   for (const std::string& line : unmet_stream_needs(entry.needs, parsed)) errors.push_back(line);
@@ -104,11 +108,16 @@ int main(int argc, char** argv) {
   int                   range      = 64;
   std::set<std::string> selected;
 
-  // Further arguments select cases by name
+  std::string           group;
+
+  // Further arguments select cases by name, or else by group. Without either
+  // every case runs but the long rate control group.
   for (int index = 2; index < argc; ++index) {
     std::string argument = argv[index];
     if (argument == "--known-failures" && index + 1 < argc) {
       known_path = argv[++index];
+    } else if (argument == "--group" && index + 1 < argc) {
+      group = argv[++index];
     } else {
       selected.insert(argument);
     }
@@ -150,7 +159,10 @@ int main(int argc, char** argv) {
 
   size_t count = 0;
   for (const StreamCase& entry : cases) {
-    if (!selected.empty() && selected.count(entry.name) == 0) continue;
+    bool wanted = !selected.empty() ? selected.count(entry.name) != 0
+                  : !group.empty()  ? entry.group == group
+                                    : entry.group != "rc_long";
+    if (!wanted) continue;
     ++count;
     std::printf("  run  %s\n", entry.name.c_str());
     std::vector<std::string> errors;
@@ -159,7 +171,9 @@ int main(int argc, char** argv) {
     } catch (const std::exception& failure) {
       errors.push_back(std::string("model: ") + failure.what());
     }
-    auto listed = known.find(entry.name);
+    // A case that fails on the model itself is listed as "model/NAME"
+    auto listed = known.find("model/" + entry.name);
+    if (listed == known.end()) listed = known.find(entry.name);
     if (errors.empty()) {
       std::printf("  pass %s%s\n", entry.name.c_str(),
                   listed == known.end() ? "" : ", listed as a known failure of the design run");
@@ -176,7 +190,7 @@ int main(int argc, char** argv) {
   std::string known_text;
   for (const std::string& name : known_failed) known_text += " " + name;
   if (!known_failed.empty()) std::printf("KNOWN top cases on the model:%s\n", known_text.c_str());
-  if (!selected.empty() && count != selected.size()) {
+  if ((!selected.empty() && count != selected.size()) || count == 0) {
     std::printf("  fail an argument names no case\n");
     failed.push_back("selection");
   }

@@ -249,7 +249,7 @@ const int kBlockRow[16]    = {0, 0, 1, 1, 0, 0, 1, 1, 2, 2, 3, 3, 2, 2, 3, 3};
 class SliceParser {
  public:
   SliceParser(BitReader& reader, ParsedPicture& picture, int ref_count, bool constrained_intra_pred)
-      : reader_(reader), picture_(picture), ref_count_(ref_count),
+      : reader_(reader), picture_(picture), ref_count_(ref_count), qp_(picture.slice_qp),
         constrained_intra_pred_(constrained_intra_pred), state_(picture.width_mbs * picture.height_mbs) {}
 
   void parse_data() {
@@ -387,6 +387,7 @@ class SliceParser {
     int           ones  = token.second;
     if (total > max_coeff) throw ParseError("TotalCoeff above maxNumCoeff");
     if (total == 0) return 0;
+    levels_ = true;
 
     int suffix_length = total > 10 && ones < 3 ? 1 : 0;
     for (int index_level = 0; index_level < total; ++index_level) {
@@ -450,6 +451,11 @@ class SliceParser {
     BlockState&       current = state_[mb];
     ParsedMacroblock& parsed  = picture_.macroblocks[mb];
     parsed.type               = type;
+    parsed.qp                 = qp_;
+    parsed.cbp                = cbp_;
+    parsed.levels             = levels_;
+    cbp_                      = 0;
+    levels_                   = false;
     current.type              = type;
     current.intra = type == ParsedType::kIntra4x4 || type == ParsedType::kIntra16x16 || type == ParsedType::kPcm;
     for (int block = 0; block < 16; ++block) {
@@ -563,7 +569,8 @@ class SliceParser {
       reader_.ue();
       cbp = ((type - 1) / 4 % 3) << 4 | (type >= 13 ? 15 : 0);
     }
-    if (cbp != 0 || type != 0) reader_.se();
+    cbp_ = cbp;
+    if (cbp != 0 || type != 0) qp_delta();
     residual(mb, type != 0, cbp);
     finish(mb, type == 0 ? ParsedType::kIntra4x4 : ParsedType::kIntra16x16);
   }
@@ -614,15 +621,22 @@ class SliceParser {
     uint32_t code = reader_.ue();
     if (code > 47) throw ParseError("coded_block_pattern code out of range");
     int cbp = kCbpInter[code];
-    if (cbp != 0) reader_.se();
+    cbp_    = cbp;
+    if (cbp != 0) qp_delta();
     residual(mb, false, cbp);
     finish(mb, kind);
   }
 
+  // mb_qp_delta wraps as in equation 7-37
+  void qp_delta() { qp_ = ((qp_ + reader_.se() + 52) % 52 + 52) % 52; }
+
   BitReader&              reader_;
   ParsedPicture&          picture_;
   int                     ref_count_;
+  int                     qp_;
   bool                    constrained_intra_pred_;
+  int                     cbp_    = 0;
+  bool                    levels_ = false;
   std::vector<BlockState> state_;
 };
 
@@ -721,6 +735,7 @@ bool parse_stream(const std::vector<uint8_t>& stream, std::vector<ParsedPicture>
         }
         setup.slice_qp  = pps.init_qp + reader.se();
         setup.ref_count = ref_count;
+        picture.slice_qp = setup.slice_qp;
         if (pps.deblocking_control && reader.ue() != 1) {
           reader.se();
           reader.se();

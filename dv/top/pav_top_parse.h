@@ -37,16 +37,20 @@ struct ParsedIntra4x4 {
 };
 
 struct ParsedMacroblock {
-  ParsedType     type = ParsedType::kSkip;
-  int16_t        mv_x[16] = {};  // per 4x4 block, raster order, quarter samples
+  ParsedType     type     = ParsedType::kSkip;
+  int            qp       = 0;      // QP_Y
+  int            cbp      = 0;      // coded_block_pattern, 0 for P_Skip and I_PCM
+  bool           levels   = false;  // some coded level is not zero
+  int16_t        mv_x[16] = {};     // per 4x4 block, raster order, quarter samples
   int16_t        mv_y[16] = {};
-  ParsedIntra4x4 intra4[16];     // raster order, I_NxN only
+  ParsedIntra4x4 intra4[16];          // raster order, I_NxN only
   int            longest_suffix = 0;  // bins of the longest coeff_abs_level_minus1 suffix (CABAC)
 };
 
 struct ParsedPicture {
   bool                          idr = false;
   bool                          p   = false;
+  int                           slice_qp   = 0;
   unsigned                      width_mbs  = 0;
   unsigned                      height_mbs = 0;
   bool                          cabac      = false;

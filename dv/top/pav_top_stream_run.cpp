@@ -7,6 +7,7 @@
 #include <algorithm>
 #include <cstdio>
 
+#include "pav_top_rate.h"
 #include "pav_top_records.h"
 #include "pav_top_regs.h"
 
@@ -491,6 +492,7 @@ void StreamRunner::check(const std::string& stem) {
        check_decoded_runs(frames, coded_jobs, stem, static_cast<int>(kSearchRangeX), cover_hit, &parsed)) {
     harness_.check(false, line);
   }
+  for (const std::string& line : check_rate(case_, frames, coded_jobs, stem)) harness_.check(false, "rate: " + line);
   for (const std::string& line : unmet_needs(case_.needs, model_frames_, coded_jobs)) {
     harness_.check(false, "stimulus: " + line);
   }

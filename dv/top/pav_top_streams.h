@@ -76,11 +76,23 @@ struct CaseNeeds {
   bool ipcm_cabac_only  = false;
 };
 
+// Rate control checks made on the coded stream itself, never on the model
+struct RateChecks {
+  bool     buffer         = false;  // the CPB never overflows nor underflows
+  bool     windows        = false;  // CBR one-second windows within 5% of the bit rate
+  unsigned first_window   = 10;     // first picture, after the rate settings took effect, of a window
+  bool     refresh        = false;  // the refresh column of every P picture is intra
+  int      recovery_from  = -1;     // a decode from this P picture on equals the reconstruction
+                                    // once one refresh period has passed
+  bool     frame_settings = false;  // size, picture type, slice QP and filler follow each job
+};
+
 struct StreamCase {
   std::string          name;
   std::string          group;
   std::vector<JobSpec> jobs;
   CaseNeeds            needs;
+  RateChecks           rate;
 
   // Memory and software behaviour of the design run
   uint32_t ring_size        = 0x00080000;

@@ -76,9 +76,9 @@ router, the simulator and the equivalence checker are kept in `tools/`.
 The top-level tests of `make test` are `test-top` (registers, queues,
 interrupt, resets and races), `test-top-encode` (short encodes against the
 model at the default and the 64-bit bus build, with two short CABAC
-sequences), `test-top-streams` (the sequence, corner, robustness, intra 4x4
-and CABAC cases of `doc/test_plan.rst`, the corner and robustness cases at a
-second seed),
+sequences), `test-top-streams` (the sequence, corner, robustness, intra 4x4,
+CABAC and short rate control cases of `doc/test_plan.rst`, the corner and
+robustness cases at a second seed),
 `test-top-cases-model` (the same cases on the model alone), `test-top-rate`
 (CBR and column refresh against the model, with the CPB and one-second window
 checks) and `test-top-measure` (the figures of the requirements). Their sequences are
@@ -97,12 +97,13 @@ row runs after its unit test has passed. The transform and deblocking
 testbenches are built with `--unroll-count 4`, because Verilator otherwise
 unrolls their checking loops into 12 MB and 7 MB of C++.
 
-Two further targets are not part of `make check` yet, because of their run
-time (known issues):
+Three further targets are not part of `make check` yet, because of their
+run time (known issues):
 
 ```
 make coverage
 make formal
+make test-top-rc-long
 ```
 
 `make coverage` runs the tests of `make test` again with Verilator's line
@@ -112,7 +113,9 @@ branch points), merges the databases and reports line and branch coverage of
 90% of lines or branches, on a cover point that was never hit, and on a
 missing database or report section. `make formal` runs the SymbiYosys proofs
 of `dv/formal` and fails unless every proof passes. Both are described in
-sections 4 and 5 of the test plan.
+sections 4 and 5 of the test plan. `make test-top-rc-long` runs the CBR
+and VBR cases of 60 pictures at 320x240 of section 3.7 of the test plan, on
+the model and then on the design.
 
 ## Status
 
@@ -302,7 +305,8 @@ Each line gives an open point and its reason.
 11. A forced intra macroblock is not searched by the fractional search, which
     writes zero vectors with the largest cost into its entry. Mode decision
     chooses intra 16x16 for it by its forced-intra input. The refresh column
-    runs at the top level in VBR only (`make test-top-rate`).
+    runs at the top level in VBR (`make test-top-rate`) and at fixed QP
+    (`rc_refresh_128x96` of `make test-top-streams`).
 12. `make coverage` and `make formal` are not part of `make check`. Under
     the load of a shared machine they took 77 and 15 minutes of wall time,
     against the half hour that CI aims at. The coverage figure was measured
@@ -328,10 +332,8 @@ Each line gives an open point and its reason.
     element leaves only as many bytes as its length, so it looks equivalent
     by reading. No proof has been run, and it is listed in
     `dv/mutants/known.tsv`.
-14. The top-level cases of section 3.8 of the test plan are not written:
-    the two CBR cases of scene changes (they run on the model in `make
-    test-model-rate`; the design runs CBR on the pan in `make test-top-rate`).
-    The sequence, intra 4x4, CABAC and rate groups run at seed 1 only.
+14. The sequence, intra 4x4, CABAC and rate groups of the top level run at
+    seed 1 only.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
@@ -367,3 +369,21 @@ Each line gives an open point and its reason.
 21. An aborted frame is counted by rate control when the abort comes after
     the frame's access unit size has reached it, and the model is not run on
     such a case. No top-level case aborts a CBR or VBR frame.
+22. The rate control cases of section 3.7 of the test plan pass on the
+    model. On the design, `rc_vbr_peak_128x96`, `rc_vbr_peak_320x240` and
+    `rc_cbr_detail_after_static_320x240` differ from the model where the
+    model lifts the macroblock QP to 51 near the frame's bit limit (encoder
+    specification, section 9.5), and the design's stream of
+    `rc_vbr_peak_320x240` underflows the CPB at 8 pictures from picture 41
+    on. They are listed in `dv/top/known_failures.tsv`. `make
+    test-top-rc-long` is not part of `make check` because its design step
+    takes about 14 minutes.
+23. Column refresh does not let a decoder that starts at a P picture recover
+    within one refresh period (`rc_refresh_recovery_128x96`, listed as a
+    known failure of the model as well). The intra macroblocks of the
+    refresh column are predicted from the column to their left, which the
+    decoder has not refreshed yet, and inter prediction and deblocking carry
+    unrefreshed samples back into refreshed columns. Only column 0, which
+    has no left neighbour, comes out clean in the picture that refreshes it,
+    and the next picture spoils it again. The encoder specification (section
+    9.6) sets no rule against either path.
