@@ -156,7 +156,9 @@ The rounding offset is ``f = floor(2^qbits / 3)`` for intra macroblocks and
 * Intra 16x16 luma DC: the sixteen DC terms of the blocks (4x4 array in the
   block raster order) go through ``D = H W H`` with
   ``H = [[1,1,1,1],[1,1,-1,-1],[1,-1,-1,1],[1,-1,1,-1]]`` and no division,
-  and ``level = sign(D) * ((|D| * M[QP%6][a] + 2f) >> (qbits + 1))``.
+  and ``level = sign(D) * ((|D| * M[QP%6][a] + 4f) >> (qbits + 2))``. The
+  extra shift takes the place of the halving of the Hadamard output, which the
+  scaling of clause 8.5.10 assumes.
 * Chroma DC: the four DC terms of a component go through the 2x2 Hadamard
   with no division, and
   ``level = sign(D) * ((|D| * M[QPc%6][a] + 2f) >> (qbits_c + 1))``.

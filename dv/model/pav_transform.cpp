@@ -188,8 +188,8 @@ int32_t quantize_ac(int32_t w, int qp, int raster_pos, bool intra) {
 
 int32_t quantize_luma_dc(int32_t d, int qp, bool intra) {
   const int qbits = 15 + qp / 6;
-  return signed_quant(d, quant_multiplier[qp % 6][0], 2 * rounding_offset(qbits, intra),
-                      qbits + 1);
+  return signed_quant(d, quant_multiplier[qp % 6][0], 4 * rounding_offset(qbits, intra),
+                      qbits + 2);
 }
 
 int32_t quantize_chroma_dc(int32_t d, int qpc, bool intra) {

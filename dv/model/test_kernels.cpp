@@ -137,8 +137,10 @@ void test_quantization(std::mt19937 &rng) {
   check_equal(quantize_ac(-1000, 0, 5, false), -160, "quantize -1000 QP 0 inter class b");
   // (500 * 7490 + 10922) >> 15 = 114.6
   check_equal(quantize_ac(500, 1, 1, true), 114, "quantize 500 QP 1 intra class c");
-  // (4000 * 13107 + 2 * 10922) >> 16 = 800.3
-  check_equal(quantize_luma_dc(4000, 0, true), 800, "luma DC 4000 QP 0");
+  // (4000 * 13107 + 4 * 10922) >> 17 = 400.3
+  check_equal(quantize_luma_dc(4000, 0, true), 400, "luma DC 4000 QP 0");
+  // (-20000 * 8192 + 4 * 174762) >> 21 = 78.5
+  check_equal(quantize_luma_dc(-20000, 28, true), -78, "luma DC -20000 QP 28");
   // (900 * 13107 + 2 * 87381) >> 20
   check_equal(quantize_chroma_dc(-900, 24, false), -11, "chroma DC -900 QPc 24 inter");
   check_equal(quantize_ac(0, 51, 3, true), 0, "quantize zero");
@@ -201,6 +203,185 @@ void test_quantization(std::mt19937 &rng) {
 
   const int expected_zigzag[16] = {0, 1, 4, 8, 5, 2, 3, 6, 9, 12, 13, 10, 7, 11, 14, 15};
   for (int k = 0; k < 16; k++) check_equal(zigzag_4x4[k], expected_zigzag[k], "zigzag");
+}
+
+// -----------------------------------------------------------------------------
+// DC gain
+// -----------------------------------------------------------------------------
+// Quantization step of clause 8.5.9 for position class a, normAdjust / 16.
+double quant_step(int qp) {
+  const double base[6] = {0.625, 0.6875, 0.8125, 0.875, 1.0, 1.125};
+  return base[qp % 6] * double(1 << (qp / 6));
+}
+
+// Largest sample error of a DC-only path. Each of the n levels that reach a
+// block is off by less than 1 - f/2^qbits of a step, a level step moves the
+// block by step / divisor, and the decoder rounds once at the end. The 0.05
+// covers its intermediate roundings and the multiplier mismatch
+// (MF * LevelScale within 5e-5 of 2^(qbits + 6)).
+int dc_error_bound(int qp, bool intra, int levels, int divisor) {
+  const double dead_zone = intra ? 2.0 / 3.0 : 5.0 / 6.0;
+  return int(levels * dead_zone * quant_step(qp) / divisor + 0.5 + 0.05);
+}
+
+void reconstruct_dc_block(int32_t dc, int32_t out[16]) {
+  int32_t scaled[16] = {dc};
+  inverse_core_4x4(scaled, out);
+}
+
+// Sixteen constant residual blocks through the intra 16x16 path.
+int luma_dc_error(const int32_t residual[16], int qp) {
+  int32_t dc_terms[16];
+  for (int block = 0; block < 16; block++) {
+    int32_t samples[16];
+    int32_t coef[16];
+    for (auto &v : samples) v = residual[block];
+    forward_core_4x4(samples, coef);
+    dc_terms[block] = coef[0];
+  }
+  int32_t transformed[16];
+  int32_t levels[16];
+  int32_t dc_values[16];
+  forward_hadamard_4x4(dc_terms, transformed);
+  for (int k = 0; k < 16; k++) levels[k] = quantize_luma_dc(transformed[k], qp, true);
+  dequant_luma_dc(levels, qp, dc_values);
+  int worst = 0;
+  for (int block = 0; block < 16; block++) {
+    int32_t back[16];
+    reconstruct_dc_block(dc_values[block], back);
+    for (int k = 0; k < 16; k++) worst = std::max(worst, std::abs(back[k] - residual[block]));
+  }
+  return worst;
+}
+
+// Four constant residual blocks of one chroma component.
+int chroma_dc_error(const int32_t residual[4], int qpc, bool intra) {
+  int32_t dc_terms[4];
+  for (int block = 0; block < 4; block++) {
+    int32_t samples[16];
+    int32_t coef[16];
+    for (auto &v : samples) v = residual[block];
+    forward_core_4x4(samples, coef);
+    dc_terms[block] = coef[0];
+  }
+  int32_t transformed[4];
+  int32_t levels[4];
+  int32_t dc_values[4];
+  forward_hadamard_2x2(dc_terms, transformed);
+  for (int k = 0; k < 4; k++) levels[k] = quantize_chroma_dc(transformed[k], qpc, intra);
+  dequant_chroma_dc(levels, qpc, dc_values);
+  int worst = 0;
+  for (int block = 0; block < 4; block++) {
+    int32_t back[16];
+    reconstruct_dc_block(dc_values[block], back);
+    for (int k = 0; k < 16; k++) worst = std::max(worst, std::abs(back[k] - residual[block]));
+  }
+  return worst;
+}
+
+// One constant residual block through the 4x4 path.
+int block_dc_error(int32_t residual, int qp, bool intra) {
+  int32_t samples[16];
+  int32_t coef[16];
+  int32_t levels[16];
+  int32_t scaled[16];
+  int32_t back[16];
+  for (auto &v : samples) v = residual;
+  forward_core_4x4(samples, coef);
+  for (int k = 0; k < 16; k++) levels[k] = quantize_ac(coef[k], qp, k, intra);
+  dequant_4x4(levels, qp, false, scaled);
+  inverse_core_4x4(scaled, back);
+  int worst = 0;
+  for (int k = 0; k < 16; k++) worst = std::max(worst, std::abs(back[k] - residual));
+  return worst;
+}
+
+void test_dc_gain(std::mt19937 &rng) {
+  std::uniform_int_distribution<int> sample(-255, 255);
+  std::uniform_int_distribution<int> small(-12, 12);
+
+  // the residual of 10 in one block that a DC gain of 2 doubles
+  int32_t single[16] = {};
+  single[5] = 10;
+  for (int qp = 0; qp <= 12; qp++)
+    check(luma_dc_error(single, qp) <= dc_error_bound(qp, true, 16, 16),
+          "luma DC residual 10 in block 5 at QP " + std::to_string(qp));
+
+  for (int qp = 0; qp <= 12; qp++) {
+    int worst_luma   = 0;
+    int worst_chroma = 0;
+    int worst_block  = 0;
+    for (int trial = 0; trial < 400; trial++) {
+      const bool intra = (trial & 1) == 0;
+      int32_t    luma[16];
+      int32_t    chroma[4];
+      // uniform, independent and small residuals in turn
+      for (int k = 0; k < 16; k++) {
+        if (trial % 3 == 0) luma[k] = k == 0 ? sample(rng) : luma[0];
+        else if (trial % 3 == 1) luma[k] = sample(rng);
+        else luma[k] = small(rng);
+      }
+      for (int k = 0; k < 4; k++) chroma[k] = luma[4 * k + 1];
+      worst_luma   = std::max(worst_luma, luma_dc_error(luma, qp));
+      worst_chroma = std::max(worst_chroma, chroma_dc_error(chroma, qp, intra));
+      worst_block  = std::max(worst_block, block_dc_error(luma[3], qp, intra));
+    }
+    check(worst_luma <= dc_error_bound(qp, true, 16, 16),
+          "luma DC error " + std::to_string(worst_luma) + " at QP " + std::to_string(qp));
+    check(worst_chroma <= dc_error_bound(qp, false, 4, 8),
+          "chroma DC error " + std::to_string(worst_chroma) + " at QPc " + std::to_string(qp));
+    check(worst_block <= dc_error_bound(qp, false, 1, 4),
+          "4x4 DC error " + std::to_string(worst_block) + " at QP " + std::to_string(qp));
+  }
+
+  // least-squares gain over a ramp of equal blocks
+  for (int qp = 0; qp <= 12; qp++) {
+    double cross[3]  = {};
+    double energy    = 0;
+    for (int value = -255; value <= 255; value++) {
+      int32_t luma[16];
+      int32_t chroma[4];
+      int32_t back[16];
+      int32_t levels[16];
+      int32_t dc_values[16];
+      int32_t dc_terms[16];
+      int32_t transformed[16];
+      for (auto &v : luma) v = value;
+      for (auto &v : chroma) v = value;
+      for (int block = 0; block < 16; block++) dc_terms[block] = 16 * value;
+      forward_hadamard_4x4(dc_terms, transformed);
+      for (int k = 0; k < 16; k++) levels[k] = quantize_luma_dc(transformed[k], qp, true);
+      dequant_luma_dc(levels, qp, dc_values);
+      reconstruct_dc_block(dc_values[0], back);
+      cross[0] += double(back[0]) * value;
+      int32_t chroma_transformed[4];
+      int32_t chroma_levels[4];
+      int32_t chroma_values[4];
+      int32_t chroma_terms[4] = {16 * value, 16 * value, 16 * value, 16 * value};
+      forward_hadamard_2x2(chroma_terms, chroma_transformed);
+      for (int k = 0; k < 4; k++) chroma_levels[k] = quantize_chroma_dc(chroma_transformed[k], qp, true);
+      dequant_chroma_dc(chroma_levels, qp, chroma_values);
+      reconstruct_dc_block(chroma_values[0], back);
+      cross[1] += double(back[0]) * value;
+      int32_t samples[16];
+      int32_t coef[16];
+      int32_t block_levels[16];
+      int32_t scaled[16];
+      for (auto &v : samples) v = value;
+      forward_core_4x4(samples, coef);
+      for (int k = 0; k < 16; k++) block_levels[k] = quantize_ac(coef[k], qp, k, true);
+      dequant_4x4(block_levels, qp, false, scaled);
+      inverse_core_4x4(scaled, back);
+      cross[2] += double(back[0]) * value;
+      energy += double(value) * value;
+    }
+    const char *path[3] = {"luma DC", "chroma DC", "4x4 DC"};
+    for (int k = 0; k < 3; k++) {
+      const double gain = cross[k] / energy;
+      check(gain > 0.99 && gain < 1.01, std::string(path[k]) + " gain " + std::to_string(gain) +
+                                            " at QP " + std::to_string(qp));
+    }
+  }
 }
 
 // -----------------------------------------------------------------------------
@@ -785,6 +966,7 @@ int main() {
   std::mt19937 rng(20261220);
   test_transforms(rng);
   test_quantization(rng);
+  test_dc_gain(rng);
   test_intra();
   test_inter(rng);
   test_deblock();
