@@ -8,6 +8,7 @@
 #include <cstddef>
 #include <cstdint>
 #include <deque>
+#include <string>
 #include <vector>
 
 namespace pav_model {
@@ -512,6 +513,51 @@ class Encoder {
   int                 qp_p_;          // Qp
   std::deque<int64_t> history_;
 };
+
+// -----------------------------------------------------------------------------
+// Source fidelity
+// -----------------------------------------------------------------------------
+// Error bounds that the quantization and scaling arithmetic of clause 8.5 puts
+// on a reconstruction before deblocking. A test aid, not part of the encoder.
+struct FidelityMacroblock {
+  MbType type   = MbType::P_SKIP;
+  int    qp     = 0;      // QP the levels were quantized at
+  bool   exempt = false;  // levels forced to 0 or clipped, so no bound applies
+};
+
+struct FidelitySettings {
+  int chroma_qp_offset      = 0;
+  int skip_threshold        = 512;  // SKIP_THRESHOLD.LUMA, 0 disables early skip
+  int skip_threshold_chroma = 128;
+};
+
+struct FidelityReport {
+  std::vector<std::string> errors;  // one line per component over a bound
+  int    bounded      = 0;          // macroblocks held to the quantization bounds
+  int    pcm          = 0;          // I_PCM macroblocks, which must be exact
+  int    skip_by_sad  = 0;          // P_Skip held to the skip thresholds only
+  int    exempt       = 0;
+  double psnr[3]      = {};         // Y, Cb, Cr over the bounded macroblocks
+  double psnr_floor[3] = {};        // the PSNR that their bounds allow
+  double worst_rms    = 0;          // largest RMS error over its bound
+  double worst_mean   = 0;          // largest mean error over its bound
+};
+
+// Bound on the RMS error of one component of a macroblock quantized at qp, and on
+// its mean error where one step of the DC level moves the mean by Qstep / divisor
+// (4 for 4x4 blocks, 16 for the intra 16x16 luma DC, 8 for the chroma DC).
+double fidelity_rms_bound(int qp, bool intra);
+double fidelity_mean_bound(int qp, bool intra, int divisor);
+
+// source has the picture size and is repeated past its edges, recon has the coded
+// size. macroblocks are in raster order.
+FidelityReport check_fidelity(const Picture &source, const Picture &recon,
+                              const std::vector<FidelityMacroblock> &macroblocks,
+                              const FidelitySettings &settings);
+
+// The model's records as fidelity inputs. Under CAVLC a macroblock with a level at
+// the clip limit of 2063 is exempt.
+std::vector<FidelityMacroblock> fidelity_macroblocks(const std::vector<MbRecord> &records, bool cavlc);
 
 }  // namespace pav_model
 

@@ -369,6 +369,8 @@ void run_case(const Case &test) {
   int                   qp_low         = 51;
   int                   qp_high        = 0;
   long                  filler_total   = 0;
+  double                worst_fidelity = 0;
+  int                   fidelity_exempt = 0;
   std::vector<long>     sizes;
   try {
     for (int frame = 0; frame < test.frames; frame++) {
@@ -414,6 +416,18 @@ void run_case(const Case &test) {
             result.macroblocks[n + 1].type != MbType::I_PCM)
           pcm_inside_total++;
       }
+      // the unfiltered reconstruction against the source, every macroblock
+      FidelitySettings settings;
+      settings.chroma_qp_offset      = job.chroma_qp_offset;
+      settings.skip_threshold        = job.skip_threshold;
+      settings.skip_threshold_chroma = job.skip_threshold_chroma;
+      const FidelityReport fidelity =
+          check_fidelity(source, result.unfiltered, fidelity_macroblocks(result.macroblocks, job.entropy_mode == 0),
+                         settings);
+      for (const std::string &line : fidelity.errors)
+        fail(test.name, "frame " + std::to_string(frame) + " fidelity: " + line, "fidelity");
+      worst_fidelity = std::max({worst_fidelity, fidelity.worst_rms, fidelity.worst_mean});
+      fidelity_exempt += fidelity.exempt;
       if (test.check_frame) {
         const std::string problem = test.check_frame(result.macroblocks, frame);
         if (!problem.empty()) fail(test.name, "frame " + std::to_string(frame) + ": " + problem);
@@ -449,6 +463,7 @@ void run_case(const Case &test) {
               failures == before ? "ok  " : "FAIL", test.name.c_str(), test.width, test.height,
               frame_types.c_str(), stream.size(), filler_total, qp_low, qp_high, forced_count,
               largest_vector, off_edge, summary.str().c_str());
+  std::printf("     error at most %.2f of its bound, %d macroblocks exempt\n", worst_fidelity, fidelity_exempt);
   forced_total += forced_count;
 
   // CBR: every window of one second after the first ten pictures within 5 percent
