@@ -23,9 +23,18 @@ test-model: $(MODEL_OUT)/test_kernels $(MODEL_OUT)/test_search $(MODEL_OUT)/test
 	$(MODEL_OUT)/test_search
 	$(MODEL_OUT)/test_cabac
 
-test-model-ffmpeg: $(MODEL_OUT)/test_ffmpeg $(MODEL_OUT)/pav_model_cli $(MODEL_DIR)/known_failures.tsv
+# Reconstruction against the source on sequences of dv/tests/cases
+FIDELITY_CASES := testsrc_352x288 mandelbrot_352x288 smptebars_250x134 pan_302x170 skipintra_320x192 \
+                  directions_208x96
+
+$(MODEL_OUT)/test_fidelity: $(MODEL_DIR)/test_fidelity.cpp $(MODEL_OBJ) $(MODEL_HDR)
+	$(CXX) $(MODEL_CXXFLAGS) -o $@ $< $(MODEL_OBJ)
+
+test-model-ffmpeg: $(MODEL_OUT)/test_ffmpeg $(MODEL_OUT)/pav_model_cli $(MODEL_OUT)/test_fidelity \
+                   $(MODEL_DIR)/known_failures.tsv $(addprefix $(BUILD)/cases/,$(addsuffix .nv12,$(FIDELITY_CASES)))
 	mkdir -p $(MODEL_OUT)/streams
 	$< $(MODEL_OUT)/streams $(MODEL_OUT)/pav_model_cli $(MODEL_DIR)/known_failures.tsv
+	$(MODEL_OUT)/test_fidelity $(BUILD)/cases $(MODEL_DIR)/known_failures.tsv
 
 test-model-ffmpeg-cabac: $(MODEL_OUT)/test_ffmpeg $(MODEL_OUT)/pav_model_cli $(MODEL_DIR)/known_failures.tsv
 	mkdir -p $(MODEL_OUT)/streams
