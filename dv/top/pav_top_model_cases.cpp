@@ -59,12 +59,20 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
   }
 
   std::set<std::string> cover_hit;
-  for (const std::string& line :
-       check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x, cover_hit)) {
+  FidelitySummary       fidelity;
+  for (const std::string& line : check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name,
+                                                    search_range_x, cover_hit, fidelity)) {
     errors.push_back(line);
   }
   for (const std::string& line : unmet_needs(entry.needs, results, coded_jobs)) errors.push_back(line);
   for (const std::string& line : unmet_cover(entry.needs, cover_hit)) errors.push_back(line);
+  for (const std::string& line : unmet_fidelity(entry.needs, fidelity)) errors.push_back(line);
+  if (fidelity.frames != 0) {
+    std::printf("    %u frames held to the source bounds, %u macroblocks under the quantization bounds: lowest "
+                "luma PSNR %.2f dB (floor %.2f dB), worst RMS %.2f and mean %.2f of the bounds\n",
+                fidelity.frames, fidelity.bounded, fidelity.lowest_psnr, fidelity.psnr_floor, fidelity.worst_rms,
+                fidelity.worst_mean);
+  }
 
   // Macroblock types of the P pictures, to show what each case exercises
   size_t total = 0, early = 0, skip = 0, intra = 0, intra4 = 0, intra4_all = 0, pcm = 0;

@@ -177,6 +177,8 @@ struct Pps {
   bool deblocking_control       = false;
   bool constrained_intra_pred   = false;
   bool redundant_pic_cnt        = false;
+  int  init_qp                  = 26;
+  int  chroma_qp_offset         = 0;
 };
 
 void parse_sps(BitReader& reader, Sps& sps) {
@@ -216,9 +218,9 @@ void parse_pps(BitReader& reader, Pps& pps) {
   reader.ue();
   pps.weighted_pred = reader.u(1) != 0;
   reader.u(2);
+  pps.init_qp = 26 + reader.se();
   reader.se();
-  reader.se();
-  reader.se();
+  pps.chroma_qp_offset       = reader.se();
   pps.deblocking_control     = reader.u(1) != 0;
   pps.constrained_intra_pred = reader.u(1) != 0;
   pps.redundant_pic_cnt      = reader.u(1) != 0;
@@ -247,7 +249,8 @@ class SliceParser {
  public:
   SliceParser(BitReader& reader, ParsedPicture& picture, int ref_count, bool constrained_intra_pred)
       : reader_(reader), picture_(picture), ref_count_(ref_count),
-        constrained_intra_pred_(constrained_intra_pred), state_(picture.width_mbs * picture.height_mbs) {}
+        constrained_intra_pred_(constrained_intra_pred), state_(picture.width_mbs * picture.height_mbs),
+        qp_(picture.slice_qp) {}
 
   void parse_data() {
     const size_t count = state_.size();
@@ -401,6 +404,7 @@ class SliceParser {
       if (prefix >= 16) level_code += (1 << (prefix - 3)) - 4096;
       if (index_level == ones && ones < 3) level_code += 2;
       int level = level_code % 2 == 0 ? (level_code + 2) >> 1 : (-level_code - 1) >> 1;
+      largest_level_ = std::max(largest_level_, std::abs(level));
       if (suffix_length == 0) suffix_length = 1;
       if (std::abs(level) > (3 << (suffix_length - 1)) && suffix_length < 6) ++suffix_length;
     }
@@ -447,6 +451,9 @@ class SliceParser {
     BlockState&       current = state_[mb];
     ParsedMacroblock& parsed  = picture_.macroblocks[mb];
     parsed.type               = type;
+    parsed.qp                 = qp_;
+    parsed.largest_level      = largest_level_;
+    largest_level_            = 0;
     current.type              = type;
     current.intra = type == ParsedType::kIntra4x4 || type == ParsedType::kIntra16x16 || type == ParsedType::kPcm;
     for (int block = 0; block < 16; ++block) {
@@ -521,6 +528,13 @@ class SliceParser {
     }
   }
 
+  // QP_Y of equation 7-37
+  void qp_delta() {
+    int delta = reader_.se();
+    if (delta < -26 || delta > 25) throw ParseError("mb_qp_delta out of range");
+    qp_ = (qp_ + delta + 52) % 52;
+  }
+
   int ref_idx() {
     if (ref_count_ <= 1) return 0;
     return static_cast<int>(ref_count_ == 2 ? 1 - reader_.u(1) : reader_.ue());
@@ -560,7 +574,7 @@ class SliceParser {
       reader_.ue();
       cbp = ((type - 1) / 4 % 3) << 4 | (type >= 13 ? 15 : 0);
     }
-    if (cbp != 0 || type != 0) reader_.se();
+    if (cbp != 0 || type != 0) qp_delta();
     residual(mb, type != 0, cbp);
     finish(mb, type == 0 ? ParsedType::kIntra4x4 : ParsedType::kIntra16x16);
   }
@@ -611,7 +625,7 @@ class SliceParser {
     uint32_t code = reader_.ue();
     if (code > 47) throw ParseError("coded_block_pattern code out of range");
     int cbp = kCbpInter[code];
-    if (cbp != 0) reader_.se();
+    if (cbp != 0) qp_delta();
     residual(mb, false, cbp);
     finish(mb, kind);
   }
@@ -621,6 +635,8 @@ class SliceParser {
   int                     ref_count_;
   bool                    constrained_intra_pred_;
   std::vector<BlockState> state_;
+  int                     qp_            = 26;
+  int                     largest_level_ = 0;
 };
 
 // -----------------------------------------------------------------------------
@@ -710,10 +726,14 @@ bool parse_stream(const std::vector<uint8_t>& stream, std::vector<ParsedPicture>
             throw ParseError("adaptive reference marking is not parsed");
           }
         }
-        reader.se();
-        if (pps.deblocking_control && reader.ue() != 1) {
-          reader.se();
-          reader.se();
+        picture.slice_qp         = pps.init_qp + reader.se();
+        picture.chroma_qp_offset = pps.chroma_qp_offset;
+        if (pps.deblocking_control) {
+          picture.deblock_idc = static_cast<int>(reader.ue());
+          if (picture.deblock_idc != 1) {
+            picture.alpha_offset_div2 = reader.se();
+            picture.beta_offset_div2  = reader.se();
+          }
         }
         SliceParser slice(reader, picture, ref_count, pps.constrained_intra_pred);
         slice.parse_data();

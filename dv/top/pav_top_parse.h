@@ -37,6 +37,8 @@ struct ParsedMacroblock {
   int16_t        mv_x[16] = {};  // per 4x4 block, raster order, quarter samples
   int16_t        mv_y[16] = {};
   ParsedIntra4x4 intra4[16];     // raster order, I_NxN only
+  int            qp            = 0;  // QP_Y
+  int            largest_level = 0;  // largest level magnitude coded
 };
 
 struct ParsedPicture {
@@ -44,6 +46,11 @@ struct ParsedPicture {
   bool                          p   = false;
   unsigned                      width_mbs  = 0;
   unsigned                      height_mbs = 0;
+  int                           slice_qp          = 26;
+  int                           chroma_qp_offset  = 0;
+  int                           deblock_idc       = 0;
+  int                           alpha_offset_div2 = 0;
+  int                           beta_offset_div2  = 0;
   std::vector<ParsedMacroblock> macroblocks;
 };
 

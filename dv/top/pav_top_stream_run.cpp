@@ -486,9 +486,17 @@ void StreamRunner::check(const std::string& stem) {
   harness_.check(next_result == results_.size(), "more status records than jobs");
 
   std::set<std::string> cover_hit;
+  FidelitySummary       fidelity;
   for (const std::string& line :
-       check_decoded_runs(frames, coded_jobs, stem, static_cast<int>(kSearchRangeX), cover_hit)) {
+       check_decoded_runs(frames, coded_jobs, stem, static_cast<int>(kSearchRangeX), cover_hit, fidelity)) {
     harness_.check(false, line);
+  }
+  for (const std::string& line : unmet_fidelity(case_.needs, fidelity)) harness_.check(false, line);
+  if (fidelity.frames != 0) {
+    std::printf("    %u frames held to the source bounds, %u macroblocks under the quantization bounds: lowest "
+                "luma PSNR %.2f dB (floor %.2f dB), worst RMS %.2f and mean %.2f of the bounds\n",
+                fidelity.frames, fidelity.bounded, fidelity.lowest_psnr, fidelity.psnr_floor, fidelity.worst_rms,
+                fidelity.worst_mean);
   }
   for (const std::string& line : unmet_needs(case_.needs, model_frames_, coded_jobs)) {
     harness_.check(false, "stimulus: " + line);

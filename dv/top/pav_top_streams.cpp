@@ -4,6 +4,7 @@
 // -----------------------------------------------------------------------------
 #include "pav_top_streams.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -70,8 +71,26 @@ void add_stream_cases(std::vector<StreamCase>& cases) {
   cases.push_back(make_case("seq_crop_pan_302x170", "stream", sequence_jobs("pan_302x170", 3)));
   cases.push_back(make_case("seq_1920x1080", "stream", sequence_jobs("testsrc2_1920x1080", 2)));
 
-  cases.push_back(make_case("qp0_mandelbrot", "corner", with_qp(sequence_jobs("mandelbrot_352x288", 2),
-                                                                 qp(0, 0, 0, 51))));
+  // No edge is filtered at QP 0, so the reconstruction is held to the source bounds
+  StreamCase lossless = make_case("qp0_mandelbrot", "corner",
+                                  with_qp(sequence_jobs("mandelbrot_352x288", 2), qp(0, 0, 0, 51)));
+  lossless.needs.fidelity = true;
+  cases.push_back(lossless);
+
+  StreamCase test_card = make_case("qp0_testsrc", "corner", with_qp(sequence_jobs("testsrc_352x288", 2),
+                                                                    qp(0, 0, 0, 51)));
+  test_card.needs.fidelity = true;
+  cases.push_back(test_card);
+
+  // The normal QPs with the loop filter off, so that the reconstruction can be
+  // held to the source bounds
+  for (const char* sequence : {"testsrc_352x288", "pan_302x170"}) {
+    std::vector<JobSpec> jobs = sequence_jobs(sequence, 3);
+    for (JobSpec& job : jobs) job.coding = coding(0, 1, 0, 0, 0);
+    StreamCase unfiltered = make_case(std::string("unfiltered_") + sequence, "stream", jobs);
+    unfiltered.needs.fidelity = true;
+    cases.push_back(unfiltered);
+  }
   cases.push_back(make_case("qp51_testsrc2", "corner", with_qp(sequence_jobs("testsrc2_640x360", 3),
                                                                 qp(51, 51, 0, 51))));
 
@@ -103,6 +122,7 @@ void add_stream_cases(std::vector<StreamCase>& cases) {
   StreamCase stripes = make_case("skip_half_sample_stripes", "corner",
                                  with_qp(sequence_jobs("stripes_256x144", 3), qp(12, 14, 0, 51)));
   stripes.needs.half_sample_skip_rejected = true;
+  stripes.needs.fidelity                  = true;
   cases.push_back(stripes);
 }
 
@@ -165,7 +185,8 @@ void add_intra4_cases(std::vector<StreamCase>& cases) {
   // Large levels of intra 4x4 residual, up to the level clip of CAVLC
   StreamCase low_qp = make_case("intra4_directions_qp6", "intra4",
                                 with_qp(sequence_jobs("directions_208x96", 2), qp(6, 8, 0, 51)));
-  low_qp.needs.cover = intra4x4_cover_points();
+  low_qp.needs.cover    = intra4x4_cover_points();
+  low_qp.needs.fidelity = true;
   cases.push_back(low_qp);
 
   StreamCase text = make_case("intra4_text_184x58", "intra4",
@@ -450,11 +471,85 @@ std::string parse_disagreement(const ParsedPicture& parsed, const pav_model::Fra
   return "";
 }
 
+pav_model::MbType model_type(ParsedType type) {
+  switch (type) {
+    case ParsedType::kSkip: return pav_model::MbType::P_SKIP;
+    case ParsedType::kP16x16: return pav_model::MbType::P_16X16;
+    case ParsedType::kP16x8: return pav_model::MbType::P_16X8;
+    case ParsedType::kP8x16: return pav_model::MbType::P_8X16;
+    case ParsedType::kP8x8: return pav_model::MbType::P_8X8;
+    case ParsedType::kIntra4x4: return pav_model::MbType::I_4X4;
+    case ParsedType::kIntra16x16: return pav_model::MbType::I_16X16;
+    case ParsedType::kPcm: return pav_model::MbType::I_PCM;
+  }
+  return pav_model::MbType::I_PCM;
+}
+
+// With indexA below 16 on every edge, alpha' is 0 (table 8-16) and no sample
+// is filtered. qPav of an edge is at most the larger qP of its sides.
+bool unfiltered_picture(const ParsedPicture& picture) {
+  if (picture.deblock_idc == 1) return true;
+  for (const ParsedMacroblock& mb : picture.macroblocks) {
+    int qp     = mb.type == ParsedType::kPcm ? 0 : mb.qp;
+    int chroma = pav_model::chroma_qp(qp, picture.chroma_qp_offset);
+    if (std::max(qp, chroma) + 2 * picture.alpha_offset_div2 >= 16) return false;
+  }
+  return true;
+}
+
+// Errors of one picture against its source. Levels at the CAVLC clip of 2063
+// exempt their macroblock.
+std::vector<std::string> fidelity_errors(const ParsedPicture& picture, const JobSpec& job,
+                                         const pav_model::Picture& recon, FidelitySummary& summary) {
+  Nv12        source;
+  std::string error;
+  if (!load_frame(job.sequence, job.frame, source, error)) return {error};
+
+  std::vector<pav_model::FidelityMacroblock> list;
+  for (const ParsedMacroblock& mb : picture.macroblocks) {
+    pav_model::FidelityMacroblock entry;
+    entry.type   = model_type(mb.type);
+    entry.qp     = mb.qp;
+    entry.exempt = mb.largest_level >= 2063;
+    list.push_back(entry);
+  }
+  pav_model::JobConfig       config = pav_model::decode_job(job_registers(job));
+  pav_model::FidelitySettings settings;
+  settings.chroma_qp_offset      = picture.chroma_qp_offset;
+  settings.skip_threshold        = config.skip_threshold;
+  settings.skip_threshold_chroma = config.skip_threshold_chroma;
+  pav_model::FidelityReport report = pav_model::check_fidelity(to_model_picture(source), recon, list, settings);
+
+  ++summary.frames;
+  summary.bounded += unsigned(report.bounded);
+  if (report.bounded != 0 && report.psnr[0] < summary.lowest_psnr) {
+    summary.lowest_psnr = report.psnr[0];
+    summary.psnr_floor  = report.psnr_floor[0];
+  }
+  summary.worst_rms  = std::max(summary.worst_rms, report.worst_rms);
+  summary.worst_mean = std::max(summary.worst_mean, report.worst_mean);
+
+  // The first few lines show the pattern
+  constexpr size_t kShown = 4;
+  std::vector<std::string> errors(report.errors.begin(),
+                                  report.errors.begin() + long(std::min(kShown, report.errors.size())));
+  if (report.errors.size() > kShown) {
+    errors.push_back("and " + std::to_string(report.errors.size() - kShown) + " more over their bounds");
+  }
+  return errors;
+}
+
 }  // namespace
+
+std::vector<std::string> unmet_fidelity(const CaseNeeds& needs, const FidelitySummary& fidelity) {
+  if (!needs.fidelity || fidelity.frames != 0) return {};
+  return {"no reconstruction was held to the source bounds"};
+}
 
 std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frames,
                                             const std::vector<JobSpec>& jobs, const std::string& stem,
-                                            int search_range_x, std::set<std::string>& cover_hit) {
+                                            int search_range_x, std::set<std::string>& cover_hit,
+                                            FidelitySummary& fidelity) {
   std::vector<std::string> errors;
   size_t                   start = 0;
   unsigned                 run   = 0;
@@ -500,6 +595,15 @@ std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frame
         } else if (!equal) {
           errors.push_back("frame " + std::to_string(index) + ": first decision that differs from the model: " +
                            (line.empty() ? std::string("none, every type and vector agrees") : line));
+        }
+      }
+      for (size_t index = start; index < end; ++index) {
+        const ParsedPicture& picture = parsed[index - start];
+        if (!unfiltered_picture(picture)) continue;
+        const pav_model::Picture recon = frames[index].recon != nullptr ? to_model_picture(*frames[index].recon)
+                                                                        : frames[index].model->recon;
+        for (const std::string& line : fidelity_errors(picture, jobs[frames[index].job], recon, fidelity)) {
+          errors.push_back("frame " + std::to_string(index) + ": source fidelity: " + line);
         }
       }
     }

@@ -52,6 +52,7 @@ struct CaseNeeds {
   bool skip_then_intra = false;  // an early-skip macroblock followed by an intra one
   bool chroma_skip_rejected      = false;  // early skips coded with residual on Cb, on Cr and on both
   bool half_sample_skip_rejected = false;  // early skip at a half-sample vector coded with residual
+  bool fidelity                  = false;  // some reconstruction held to the source bounds
   // Intra 4x4 cover points that the parse of the case's own stream must hit
   std::vector<std::string> cover;
 };
@@ -133,6 +134,17 @@ std::vector<std::string> unmet_skip_needs(const CaseNeeds& needs, const std::vec
 
 pav_model::Picture to_model_picture(const Nv12& frame);
 
+// Reconstructions held to the source bounds of the quantization, in frames
+// where no edge is filtered
+struct FidelitySummary {
+  unsigned frames      = 0;
+  unsigned bounded     = 0;     // macroblocks under the quantization bounds
+  double   lowest_psnr = 99.0;  // lowest luma PSNR of a frame
+  double   psnr_floor  = 0;     // that frame's floor
+  double   worst_rms   = 0;     // largest RMS and mean errors over their bounds
+  double   worst_mean  = 0;
+};
+
 // One frame that ended with a status record, as seen by the decoder checks
 struct CodedFrame {
   size_t                        job     = 0;
@@ -147,11 +159,18 @@ struct CodedFrame {
 // reset or size change, decodes each run and compares every picture with the
 // model's reconstruction and the design's. Each run is also parsed down to its
 // coded vectors and intra 4x4 modes, and the vectors must stay in range. The
-// intra 4x4 cover points of the parsed pictures are added to cover_hit.
-// Returns one line per error.
+// intra 4x4 cover points of the parsed pictures are added to cover_hit. Where
+// no edge of a picture is filtered, the reconstruction (the design's, or the
+// model's without a design) is held to the source bounds of the model's
+// check_fidelity with the types and QPs of the parse. Returns one line per
+// error.
 std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frames,
                                             const std::vector<JobSpec>& jobs, const std::string& stem,
-                                            int search_range_x, std::set<std::string>& cover_hit);
+                                            int search_range_x, std::set<std::string>& cover_hit,
+                                            FidelitySummary& fidelity);
+
+// One line for a case that needs the source bounds and held no frame to them
+std::vector<std::string> unmet_fidelity(const CaseNeeds& needs, const FidelitySummary& fidelity);
 
 // One line per cover point that the case needs and its stream did not hit
 std::vector<std::string> unmet_cover(const CaseNeeds& needs, const std::set<std::string>& cover_hit);
