@@ -25,6 +25,7 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
   std::vector<JobSpec>                coded_jobs;
   std::vector<CodedFrame>             frames;
   unsigned                            epoch = 0;
+  double                              worst_unfiltered = 0;
   results.reserve(entry.jobs.size());
 
   for (size_t index = 0; index < entry.jobs.size(); ++index) {
@@ -42,6 +43,20 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
     }
     results.push_back(model.encode(job, source));
     bool aborted = job.event != FrameEvent::kNone;
+
+    // The picture before deblocking against the source, in every frame
+    const pav_model::JobConfig  config = pav_model::decode_job(job_registers(job));
+    pav_model::FidelitySettings settings;
+    settings.chroma_qp_offset      = config.chroma_qp_offset;
+    settings.skip_threshold        = config.skip_threshold;
+    settings.skip_threshold_chroma = config.skip_threshold_chroma;
+    const pav_model::FidelityReport report = pav_model::check_fidelity(
+        to_model_picture(source), results.back().unfiltered,
+        pav_model::fidelity_macroblocks(results.back().macroblocks, config.entropy_mode == 0), settings);
+    for (const std::string& line : report.errors) {
+      errors.push_back("frame " + std::to_string(index) + ": unfiltered picture: " + line);
+    }
+    worst_unfiltered = std::max({worst_unfiltered, report.worst_rms, report.worst_mean});
     if (aborted) model.abort_last();
     coded_jobs.push_back(job);
     for (const std::string& line : vector_range_errors(results.back(), search_range_x)) {
@@ -67,6 +82,7 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
   for (const std::string& line : unmet_needs(entry.needs, results, coded_jobs)) errors.push_back(line);
   for (const std::string& line : unmet_cover(entry.needs, cover_hit)) errors.push_back(line);
   for (const std::string& line : unmet_fidelity(entry.needs, fidelity)) errors.push_back(line);
+  std::printf("    pictures before deblocking: error at most %.2f of the source bounds\n", worst_unfiltered);
   if (fidelity.frames != 0) {
     std::printf("    %u frames held to the source bounds, %u macroblocks under the quantization bounds: lowest "
                 "luma PSNR %.2f dB (floor %.2f dB), worst RMS %.2f and mean %.2f of the bounds\n",
