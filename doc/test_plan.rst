@@ -23,11 +23,12 @@ Target         Main cases
 ============== =================================================================
 test-lib       clock gate held open in reset, FIFO against a reference queue,
                RAM wrappers against an array
-test-model     model kernels against worked cases, CAVLC parse-back, second
-               implementation of the search and decision rules, CABAC coder
-               and bins against worked cases, CABAC slice parse-back
-test-model-    model streams decoded by ffmpeg equal the model reconstruction
-ffmpeg
+test-model     model kernels against worked cases, unit DC gain of the 4x4,
+               chroma DC and intra 16x16 luma DC paths, CAVLC parse-back,
+               second implementation of the search and decision rules, CABAC
+               coder and bins against worked cases, CABAC slice parse-back
+test-model-    model streams decoded by ffmpeg equal the model reconstruction,
+ffmpeg         reconstructions within the source bounds at QP 0 and 26
 test-axi-mem   memory model protocol checks, latency, errors, reset
 test-apb-      APB driver against a small register responder
 driver
@@ -102,6 +103,75 @@ detailed scene after a static one of section 3.7 at 300 kbit/s. It checks the
 CPB of every case from the access unit sizes and reports the forced
 macroblocks and pictures. It is part of ``make test``.
 
+The kernel test of ``make test-model`` runs constant residual blocks through
+forward transform, quantization, scaling and inverse transform at QP 0 to 12:
+sixteen blocks through the intra 16x16 luma DC path, four through the chroma
+DC path and single 4x4 blocks. The sample error must stay within
+``floor(n (1 - f) Qstep / d + 0.55)``, where n levels of a step of
+``Qstep / d`` reach a block (n = 16 and d = 16 for the luma DC, 4 and 8 for
+the chroma DC, 1 and 4 for a 4x4 block), and ``1 - f`` is 2/3 for the luma
+DC and 5/6 for the other paths, which are run both intra and inter. The
+terms are those of the source bounds below. For the luma DC the limit is 0
+at QP 0, 1 at QP 1 to 10 and 2 at QP 11 and 12. The gain over a ramp of -255
+to 255 must be within 1%.
+
+Reconstructions are held to the source by bounds that follow from the
+quantization and scaling arithmetic of clause 8.5 alone. They hold where no
+edge is filtered: in the model's picture before deblocking, with DEBLOCK_IDC
+1, and in a picture where every macroblock's QP_Y and QPc plus FilterOffsetA
+stay below 16, because alpha' is 0 there (table 8-16). Each macroblock is
+checked per component, as given in the following table.
+
+================================ ==============================================
+Macroblock                       Bound
+================================ ==============================================
+I_PCM                            equal to the source, edges repeated
+P_Skip                           SAD_Y under SKIP_THRESHOLD.LUMA and SAD_Cb and
+                                 SAD_Cr under SKIP_THRESHOLD.CHROMA (early
+                                 skip), or the bounds of an inter macroblock
+intra and inter, with residual   RMS error at most ``1.03 (1 - f) Qstep + 0.75``
+                                 and mean error at most
+                                 ``(1 - f) Qstep / d + 0.75``
+forced by rate control, or a     none, counted as exempt
+level at the CAVLC clip of 2063
+================================ ==============================================
+
+``Qstep`` is normAdjust4x4 of class a over 16, times ``2^(QP/6)`` (0.625 at QP
+0, 13 at QP 26), taken from QPc for chroma. A level is
+``floor(x + f)`` of its exact quotient ``x``, with ``f = 1/3`` for intra and
+``1/6`` for inter macroblocks, so it lies less than ``1 - f`` steps below
+``x``. The basis functions of the inverse transform are orthogonal and one
+level step carries the energy of ``Qstep`` per sample, up to 2.8% more for
+position classes b and c, which gives the RMS term. The final
+``(x + 32) >> 6`` adds up to 0.5 per sample. The truncations of the inverse
+transform, the roundings of the DC scaling and the mismatch of ``MF`` and
+LevelScale (their product is within 5e-5 of ``2^(qbits + 6)``) add up to
+0.21, and 0.25 is allowed. The mean of a component moves only with its DC
+levels, by ``Qstep / d`` per step of the one level that reaches every block,
+with d = 16 for the intra 16x16 luma DC, 8 for the chroma DC and 4 for a 4x4
+block. A component with a reconstructed sample at 0 or 255 is not held to the
+mean bound, because the clip to 0..255 can move its mean. The PSNR floor of a
+picture is the PSNR that the RMS bounds of its checked macroblocks allow
+together. The resulting limits are given in the following table.
+
+====== ============= ============= =================== ======================
+QP     RMS, intra    RMS, inter    mean, I_16x16 luma  PSNR floor
+====== ============= ============= =================== ======================
+0      1.18          1.29          0.78                46.7 dB (intra),
+                                                       45.9 dB (inter)
+26     9.68          11.91         1.29                28.4 dB (intra),
+                                                       26.6 dB (inter)
+====== ============= ============= =================== ======================
+
+``make test-model-ffmpeg`` applies the bounds to the picture before
+deblocking in every frame of its cases. It then codes testsrc_352x288,
+mandelbrot_352x288, smptebars_250x134, pan_302x170, skipintra_320x192 and
+directions_208x96 of section 3.2 with the intra 4x4 search, at QP 0 under
+CAVLC and under CABAC and at QP 26 with DEBLOCK_IDC 1, and holds the
+reconstruction of every frame to them. Under CABAC no level is clipped, so no
+macroblock may be exempt. The lowest luma PSNR of these runs is 36.6 dB at QP
+26, against floors of 26.6 to 28.4 dB, and 59.2 dB at QP 0 against 45.9 dB.
+
 3. Top-level cases
 ==================
 
@@ -131,7 +201,19 @@ follows:
   each picture edge, an early-skip macroblock followed by an intra one, the
   skip rejections below);
 * the parse of the design's own stream hits every intra 4x4 cover point that
-  the case needs (section 3.4).
+  the case needs (section 3.4);
+* in every picture where no edge is filtered, the reconstruction (the
+  design's, or the model's in ``make test-top-cases-model``) is within the
+  source bounds of section 2, with the macroblock types, QP_Y and levels of
+  the harness's parse. The cases qp0_mandelbrot, qp0_testsrc,
+  unfiltered_testsrc, unfiltered_pan_crop, skip_half_sample_stripes and
+  intra4_directions_qp6 fail when no picture was checked.
+
+Pictures whose edges can be filtered are not held to the source in the design
+run, because the strong filter of bS 4 moves p2 by up to a quarter of
+``|p3 - p2|``, which the quantization does not bound. ``make
+test-top-cases-model`` holds the model's picture before deblocking to the
+bounds in every frame of every case.
 
 For the two skip cases the harness forms the prediction of every early-skip
 macroblock at its final vector from the model's reference picture and
@@ -233,7 +315,7 @@ comparisons (80x56 at QP 26 and 28, 120x64 at QP 30). The sequence cases are
 in the groups ``stream`` (``make test-top-stream-group``), ``corner`` (``make
 test-top-corner-group``), ``robust`` (``make test-top-robust-group``) and
 ``intra4`` (``make test-top-intra4-group``, section 3.4).
-In the table below the cases named seq form the group stream,
+In the table below the cases named seq and unfiltered form the group stream,
 qp0_mandelbrot to skip_half_sample_stripes form corner, and the rest form
 robust. ``make test-top-streams`` runs all four groups at seed 1, and the
 groups corner and robust again at seed 2 (``make test-top-corner-group-seed2``
@@ -252,7 +334,10 @@ seq_rotate_640x360       rotate_640x360, first three frames
 seq_crop_bars_250x134    smptebars_250x134, width and height not multiples of 16
 seq_crop_pan_302x170     pan_302x170, first three frames
 seq_1920x1080            testsrc2_1920x1080, one IDR and one P picture
+unfiltered_testsrc       testsrc_352x288 with DEBLOCK_IDC 1
+unfiltered_pan_crop      pan_302x170, first three frames, with DEBLOCK_IDC 1
 qp0_mandelbrot           mandelbrot_352x288 at QP 0 (I and P)
+qp0_testsrc              testsrc_352x288 at QP 0, first two frames
 qp51_testsrc2            testsrc2_640x360 at QP 51 (I and P)
 ipcm_noise               noise_64x48 at QP 10, every macroblock over IPCM_LIMIT
 ipcm_limit_lowered       testsrc_352x288 with IPCM_LIMIT 600

@@ -136,6 +136,20 @@ differ in memory latency and back-pressure, initial state and the timing of
 register accesses and polls. `make test-top-seeds` runs any case at further
 seeds.
 
+Because the model, the design and ffmpeg can agree on a reconstruction that a
+rule of the specification has made wrong, reconstructions are also held to
+the source. The bounds follow from the quantization arithmetic of the
+standard (section 2 of `doc/test_plan.rst`) and apply wherever no edge is
+filtered. `make test-model` checks that the intra 16x16 luma DC, chroma DC
+and 4x4 paths have unit gain. `make test-model-ffmpeg` holds the picture
+before deblocking of every frame of its cases to the bounds, and codes six
+sequences of `dv/tests/cases` at QP 0 (CAVLC and CABAC) and QP 26 (loop
+filter off) against them. `make test-top-cases-model` holds the model's
+picture before deblocking to them in every frame of every top-level case,
+and the top-level harness holds the design's reconstruction to them in every
+picture where no edge is filtered, with new cases at QP 0 (`qp0_testsrc`)
+and with the loop filter off (`unfiltered_testsrc`, `unfiltered_pan_crop`).
+
 Intra 4x4 macroblocks (I_NxN) are coded in I and P pictures. The intra
 search chooses the sixteen modes and `J_I4` in S2, mode decision weighs
 `J_I4` against the other types, and the transform repeats the prediction
@@ -199,7 +213,7 @@ per unit in `tools/README.rst`.
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
 | Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (transform with intra 4x4) and 0.03 ns (integer search), 0.09 ns for mode decision and 0.10 ns for the intra search after intra 4x4, the other units not repeated on the merged tree. The CABAC coder on its own meets it with 0.24 ns | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec-cabac` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
-| One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -1.96% worst (CAVLC), -2.87% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
+| One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -3.12% worst (CAVLC), -3.12% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
 | Formal proofs | every proof passes | 6 of 6 pass, 4 unbounded and 2 bounded (depths in the test plan) | `make formal` |
 | Wall time of `make check` from a clean clone, 8 cores | 10 minutes | 8 min 51 s and 11 min 8 s of wall time in two runs (54 and 67 min of CPU time), so the aim is not always met | `.ci/run` |
 
@@ -242,11 +256,9 @@ Each line gives an open point and its reason.
 6. CBR holds the one-second band by the picture targets, the frame and
    macroblock QP and filler, and forces macroblocks only against CPB
    underflow (`doc/encoder.rst` sections 9.4 and 9.5). At a scene cut the
-   band is exceeded for up to one second: +39.7% for a detailed scene after
+   band is exceeded for up to one second: +40.25% for a detailed scene after
    a static one at 320x240 and 300 kbit/s (`make test-model-rate`, a case
-   that checks the CPB only). At 5 pictures per second an IDR picture of a
-   period of 12 exceeds the band by 6.8% (`make test-model-ffmpeg`, case
-   `cbr_128x96`, listed in `dv/model/known_failures.tsv`).
+   that checks the CPB only).
 7. The window banks grant the integer search port first, then motion
    compensation and the fractional search. With every reader at full rate
    (`make test-wcache`), motion compensation and fractional search reads wait
@@ -323,3 +335,12 @@ Each line gives an open point and its reason.
     not collected, because `make coverage` has not been run since the merge.
     The transform has no cover points for its intra 4x4 loop, and
     `make test-tq` counts the same cases from its expected results instead.
+21. The encoder specification quantizes the intra 16x16 luma DC with a
+    shift of `qbits + 2` (section 2.1), and the model follows it. The
+    transform RTL in this tree still shifts by `qbits + 1`, which doubles
+    the DC residual, so the design's streams differ from the model's until
+    the transform is changed. `qp0_testsrc` of `make test-top-streams` fails
+    on the stream comparison and on the source bounds (RMS error 12.1
+    against 1.18 in macroblock 89 of frame 0). `make test-top-encode` and
+    `make test-tq` compare against the same model kernels and are expected
+    to fail as well.
