@@ -341,6 +341,6 @@ Each line gives an open point and its reason.
     the DC residual, so the design's streams differ from the model's until
     the transform is changed. `qp0_testsrc` of `make test-top-streams` fails
     on the stream comparison and on the source bounds (RMS error 12.1
-    against 1.18 in macroblock 89 of frame 0). `make test-top-encode` and
-    `make test-tq` compare against the same model kernels and are expected
-    to fail as well.
+    against 1.18 in macroblock 89 of frame 0), and `make test-tq` fails on
+    the first intra 16x16 macroblock at QP 0. `make test-top-encode`
+    compares against the same model and is expected to fail as well.
