@@ -84,10 +84,12 @@ void add_stream_cases(std::vector<StreamCase>& cases) {
 
   // The normal QPs with the loop filter off, so that the reconstruction can be
   // held to the source bounds
-  for (const char* sequence : {"testsrc_352x288", "pan_302x170"}) {
-    std::vector<JobSpec> jobs = sequence_jobs(sequence, 3);
+  const char* unfiltered_cases[][2] = {{"unfiltered_testsrc", "testsrc_352x288"},
+                                        {"unfiltered_pan_crop", "pan_302x170"}};
+  for (const auto& names : unfiltered_cases) {
+    std::vector<JobSpec> jobs = sequence_jobs(names[1], 3);
     for (JobSpec& job : jobs) job.coding = coding(0, 1, 0, 0, 0);
-    StreamCase unfiltered = make_case(std::string("unfiltered_") + sequence, "stream", jobs);
+    StreamCase unfiltered = make_case(names[0], "stream", jobs);
     unfiltered.needs.fidelity = true;
     cases.push_back(unfiltered);
   }
