@@ -29,6 +29,7 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
   std::vector<JobSpec>                coded_jobs;
   std::vector<CodedFrame>             frames;
   unsigned                            epoch = 0;
+  double                              worst_unfiltered = 0;
   results.reserve(entry.jobs.size());
 
   for (size_t index = 0; index < entry.jobs.size(); ++index) {
@@ -46,6 +47,20 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
     }
     results.push_back(model.encode(job, source));
     bool aborted = job.event != FrameEvent::kNone;
+
+    // The picture before deblocking against the source, in every frame
+    const pav_model::JobConfig  config = pav_model::decode_job(job_registers(job));
+    pav_model::FidelitySettings settings;
+    settings.chroma_qp_offset      = config.chroma_qp_offset;
+    settings.skip_threshold        = config.skip_threshold;
+    settings.skip_threshold_chroma = config.skip_threshold_chroma;
+    const pav_model::FidelityReport report = pav_model::check_fidelity(
+        to_model_picture(source), results.back().unfiltered,
+        pav_model::fidelity_macroblocks(results.back().macroblocks, config.entropy_mode == 0), settings);
+    for (const std::string& line : report.errors) {
+      errors.push_back("frame " + std::to_string(index) + ": unfiltered picture: " + line);
+    }
+    worst_unfiltered = std::max({worst_unfiltered, report.worst_rms, report.worst_mean});
     if (aborted) model.abort_last();
     coded_jobs.push_back(job);
     for (const std::string& line : vector_range_errors(results.back(), search_range_x)) {
@@ -64,8 +79,9 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
 
   std::set<std::string>      cover_hit;
   std::vector<ParsedPicture> parsed;
-  for (const std::string& line :
-       check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name, search_range_x, cover_hit, &parsed)) {
+  FidelitySummary            fidelity;
+  for (const std::string& line : check_decoded_runs(frames, coded_jobs, folder + "/" + entry.name,
+                                                    search_range_x, cover_hit, fidelity, &parsed)) {
     errors.push_back(line);
   }
   for (const std::string& line : check_rate(entry, frames, coded_jobs, folder + "/" + entry.name)) {
@@ -74,6 +90,14 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
   for (const std::string& line : unmet_needs(entry.needs, results, coded_jobs)) errors.push_back(line);
   for (const std::string& line : unmet_cover(entry.needs, cover_hit)) errors.push_back(line);
   for (const std::string& line : unmet_stream_needs(entry.needs, parsed)) errors.push_back(line);
+  for (const std::string& line : unmet_fidelity(entry.needs, fidelity)) errors.push_back(line);
+  std::printf("    pictures before deblocking: error at most %.2f of the source bounds\n", worst_unfiltered);
+  if (fidelity.frames != 0) {
+    std::printf("    %u frames held to the source bounds, %u macroblocks under the quantization bounds: lowest "
+                "luma PSNR %.2f dB (floor %.2f dB), worst RMS %.2f and mean %.2f of the bounds\n",
+                fidelity.frames, fidelity.bounded, fidelity.lowest_psnr, fidelity.psnr_floor, fidelity.worst_rms,
+                fidelity.worst_mean);
+  }
 
   // Macroblock types of the P pictures, to show what each case exercises
   size_t total = 0, early = 0, skip = 0, intra = 0, intra4 = 0, intra4_all = 0, pcm = 0;

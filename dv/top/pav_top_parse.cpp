@@ -180,6 +180,8 @@ struct Pps {
   bool deblocking_control       = false;
   bool constrained_intra_pred   = false;
   bool redundant_pic_cnt        = false;
+  int  init_qp                  = 26;
+  int  chroma_qp_offset         = 0;
 };
 
 void parse_sps(BitReader& reader, Sps& sps) {
@@ -221,7 +223,7 @@ void parse_pps(BitReader& reader, Pps& pps) {
   reader.u(2);
   pps.init_qp = 26 + reader.se();
   reader.se();
-  reader.se();
+  pps.chroma_qp_offset       = reader.se();
   pps.deblocking_control     = reader.u(1) != 0;
   pps.constrained_intra_pred = reader.u(1) != 0;
   pps.redundant_pic_cnt      = reader.u(1) != 0;
@@ -405,6 +407,7 @@ class SliceParser {
       if (prefix >= 16) level_code += (1 << (prefix - 3)) - 4096;
       if (index_level == ones && ones < 3) level_code += 2;
       int level = level_code % 2 == 0 ? (level_code + 2) >> 1 : (-level_code - 1) >> 1;
+      largest_level_ = std::max(largest_level_, std::abs(level));
       if (suffix_length == 0) suffix_length = 1;
       if (std::abs(level) > (3 << (suffix_length - 1)) && suffix_length < 6) ++suffix_length;
     }
@@ -456,6 +459,8 @@ class SliceParser {
     parsed.levels             = levels_;
     cbp_                      = 0;
     levels_                   = false;
+    parsed.largest_level      = largest_level_;
+    largest_level_            = 0;
     current.type              = type;
     current.intra = type == ParsedType::kIntra4x4 || type == ParsedType::kIntra16x16 || type == ParsedType::kPcm;
     for (int block = 0; block < 16; ++block) {
@@ -528,6 +533,13 @@ class SliceParser {
       throw ParseError("Intra4x4PredMode " + std::to_string(mode) + " of block " + std::to_string(index) +
                        " needs samples outside the picture");
     }
+  }
+
+  // QP_Y of equation 7-37
+  void qp_delta() {
+    int delta = reader_.se();
+    if (delta < -26 || delta > 25) throw ParseError("mb_qp_delta out of range");
+    qp_ = (qp_ + delta + 52) % 52;
   }
 
   int ref_idx() {
@@ -627,9 +639,6 @@ class SliceParser {
     finish(mb, kind);
   }
 
-  // mb_qp_delta wraps as in equation 7-37
-  void qp_delta() { qp_ = ((qp_ + reader_.se() + 52) % 52 + 52) % 52; }
-
   BitReader&              reader_;
   ParsedPicture&          picture_;
   int                     ref_count_;
@@ -638,6 +647,7 @@ class SliceParser {
   int                     cbp_    = 0;
   bool                    levels_ = false;
   std::vector<BlockState> state_;
+  int                     largest_level_ = 0;
 };
 
 // -----------------------------------------------------------------------------
@@ -733,12 +743,16 @@ bool parse_stream(const std::vector<uint8_t>& stream, std::vector<ParsedPicture>
           if (init_idc > 2) throw ParseError("cabac_init_idc " + std::to_string(init_idc));
           setup.init_type = 1 + static_cast<int>(init_idc);
         }
-        setup.slice_qp  = pps.init_qp + reader.se();
-        setup.ref_count = ref_count;
-        picture.slice_qp = setup.slice_qp;
-        if (pps.deblocking_control && reader.ue() != 1) {
-          reader.se();
-          reader.se();
+        setup.slice_qp           = pps.init_qp + reader.se();
+        setup.ref_count          = ref_count;
+        picture.slice_qp         = setup.slice_qp;
+        picture.chroma_qp_offset = pps.chroma_qp_offset;
+        if (pps.deblocking_control) {
+          picture.deblock_idc = static_cast<int>(reader.ue());
+          if (picture.deblock_idc != 1) {
+            picture.alpha_offset_div2 = reader.se();
+            picture.beta_offset_div2  = reader.se();
+          }
         }
         if (pps.cabac) {
           picture.cabac = true;

@@ -62,6 +62,7 @@ struct CaseNeeds {
   int  first_window = -1;
   bool chroma_skip_rejected      = false;  // early skips coded with residual on Cb, on Cr and on both
   bool half_sample_skip_rejected = false;  // early skip at a half-sample vector coded with residual
+  bool fidelity                  = false;  // some reconstruction held to the source bounds
   // Intra 4x4 cover points that the parse of the case's own stream must hit
   std::vector<std::string> cover;
 
@@ -171,6 +172,17 @@ std::vector<std::string> unmet_stream_needs(const CaseNeeds& needs, const std::v
 
 pav_model::Picture to_model_picture(const Nv12& frame);
 
+// Reconstructions held to the source bounds of the quantization, in frames
+// where no edge is filtered
+struct FidelitySummary {
+  unsigned frames      = 0;
+  unsigned bounded     = 0;     // macroblocks under the quantization bounds
+  double   lowest_psnr = 99.0;  // lowest luma PSNR of a frame
+  double   psnr_floor  = 0;     // that frame's floor
+  double   worst_rms   = 0;     // largest RMS and mean errors over their bounds
+  double   worst_mean  = 0;
+};
+
 // One frame that ended with a status record, as seen by the decoder checks
 struct CodedFrame {
   size_t                        job     = 0;
@@ -187,11 +199,18 @@ struct CodedFrame {
 // coded vectors and intra 4x4 modes, and the vectors must stay in range. The
 // intra 4x4 cover points of the parsed pictures are added to cover_hit, and
 // the parsed pictures of every run that parses are appended to parsed_runs,
-// if given. Returns one line per error.
+// if given. Where no edge of a picture is filtered, the reconstruction (the
+// design's, or the model's without a design) is held to the source bounds of
+// the model's check_fidelity with the types and QPs of the parse. Returns one
+// line per error.
 std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frames,
                                             const std::vector<JobSpec>& jobs, const std::string& stem,
                                             int search_range_x, std::set<std::string>& cover_hit,
+                                            FidelitySummary& fidelity,
                                             std::vector<ParsedPicture>* parsed_runs = nullptr);
+
+// One line for a case that needs the source bounds and held no frame to them
+std::vector<std::string> unmet_fidelity(const CaseNeeds& needs, const FidelitySummary& fidelity);
 
 // One line per cover point that the case needs and its stream did not hit
 std::vector<std::string> unmet_cover(const CaseNeeds& needs, const std::set<std::string>& cover_hit);
