@@ -26,6 +26,7 @@ module pav_tq_quant
   localparam int PRODUCT_W = MAG_W + MF_W;
   localparam int SUM_W = PRODUCT_W + 1;
   localparam int SHIFT_W = 5;
+  localparam int ROUND_W = OFFSET_W + 2;
 
   typedef struct packed {
     logic [TAG_W-1:0]   tag;
@@ -34,17 +35,17 @@ module pav_tq_quant
   } control_t;
 
   logic                      is_dc;
-  logic     [    OFFSET_W:0] in_offset;
+  logic     [   ROUND_W-1:0] in_offset;
   logic                      abs_valid;
   control_t                  abs_control;
-  logic     [    OFFSET_W:0] abs_offset;
+  logic     [   ROUND_W-1:0] abs_offset;
   logic     [     MAG_W-1:0] abs_magnitude[BLOCK_SIZE];
   logic     [BLOCK_SIZE-1:0] abs_negative;
   logic     [      MF_W-1:0] abs_mf       [BLOCK_SIZE];
 
   logic                      mul_valid;
   control_t                  mul_control;
-  logic     [    OFFSET_W:0] mul_offset;
+  logic     [   ROUND_W-1:0] mul_offset;
   logic     [ PRODUCT_W-1:0] mul_product  [BLOCK_SIZE];
   logic     [BLOCK_SIZE-1:0] mul_negative;
 
@@ -67,16 +68,25 @@ module pav_tq_quant
 
   assign is_dc  = (in_mode != QMODE_4X4);
 
+  // The luma DC Hadamard output is not halved, so its shift is two bits longer
+  // and its offset is four times f.
   always_comb begin
     in_control.tag  = in_tag;
     in_control.clip = in_clip;
-    if (is_dc) begin
-      in_control.shift = SHIFT_W'(QBITS_BASE + 1) + SHIFT_W'(qp_div);
-      in_offset        = {offset, 1'b0};
-    end else begin
-      in_control.shift = SHIFT_W'(QBITS_BASE) + SHIFT_W'(qp_div);
-      in_offset        = {1'b0, offset};
-    end
+    case (in_mode)
+      QMODE_LUMA_DC: begin
+        in_control.shift = SHIFT_W'(QBITS_BASE + 2) + SHIFT_W'(qp_div);
+        in_offset        = {offset, 2'b00};
+      end
+      QMODE_CHROMA_DC: begin
+        in_control.shift = SHIFT_W'(QBITS_BASE + 1) + SHIFT_W'(qp_div);
+        in_offset        = {1'b0, offset, 1'b0};
+      end
+      default: begin
+        in_control.shift = SHIFT_W'(QBITS_BASE) + SHIFT_W'(qp_div);
+        in_offset        = {2'b00, offset};
+      end
+    endcase
   end
 
   // ---------------------------------------------------------------------------
