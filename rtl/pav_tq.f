@@ -16,5 +16,6 @@ rtl/tq/pav_tq_intra.sv
 rtl/tq/pav_tq_intra4.sv
 rtl/tq/pav_tq_modes.sv
 rtl/tq/pav_tq_record.sv
+rtl/tq/pav_tq_seq.sv
 rtl/tq/pav_tq.sv
 rtl/tq/pav_tq_chk.sv

@@ -26,67 +26,15 @@ module pav_tq
   localparam int MB_ROWS = pav_pkg::MB_ROWS;
   localparam int WORD_W = pav_pkg::SYNTAX_WORD_W;
   localparam int WORD_INDEX_W = pav_pkg::SYNTAX_WORD_INDEX_W;
-  localparam int STRIPS = 6;
-  localparam int FIRST_CHROMA_STRIP = 4;
-  localparam int PRED_BLOCKS = 24;
-
-  typedef enum logic [4:0] {
-    ST_IDLE,
-    ST_DECISION,
-    ST_LINE_REQ,
-    ST_LINE_WAIT,
-    ST_RIGHT_REQ,
-    ST_RIGHT_WAIT,
-    ST_PRED_SETUP,
-    ST_PRED_GEN,
-    ST_PRED_WAIT,
-    ST_STRIP_REQ,
-    ST_STRIP_WAIT,
-    ST_STRIP_ISSUE,
-    ST_LOOP,
-    ST_DRAIN,
-    ST_DC,
-    ST_SKIP_REPORT,
-    ST_COPY,
-    ST_LENGTH,
-    ST_ANSWER,
-    ST_PCM,
-    ST_FINISH,
-    ST_LINE_WRITE
-  } state_e;
-
-  typedef enum logic [1:0] {
-    PHASE_SAD,
-    PHASE_COLLECT,
-    PHASE_CODE
-  } phase_e;
 
   // ---------------------------------------------------------------------------
   // Clock gate
   // ---------------------------------------------------------------------------
-  state_e state;
-  logic   clk_gated;
-  logic   gate_enable;
-  logic   input_wait;
-  logic   take_decision;
-  logic   skip_report;
-  logic   length_done;
+  logic clk_gated;
+  logic gate_enable;
+  logic gate_request;
 
-  // The gate closes while the unit only waits on mode decision or motion
-  // compensation. The skip and length reports are pulses, so the gate stays
-  // open for the edge that clears them.
-  always_comb begin
-    case (state)
-      ST_DECISION:    input_wait = !take_decision;
-      ST_PRED_WAIT:   input_wait = !pred.valid;
-      ST_SKIP_REPORT: input_wait = !decision.redecide_valid && !skip_report;
-      ST_ANSWER:      input_wait = !decision.redecide_valid && !length_done;
-      default:        input_wait = 1'b0;
-    endcase
-  end
-
-  assign gate_enable = ((state != ST_IDLE) && !input_wait) || stage.start || frame.frame_start ||
-      frame.abort;
+  assign gate_enable = gate_request || stage.start || frame.frame_start || frame.abort;
 
   pav_clk_gate u_clk_gate (
       .clk        (clk),
@@ -126,315 +74,106 @@ module pav_tq
   assign chroma_offset = QP_W'($signed(frame.cfg.coding.chroma_qp_offset));
 
   // ---------------------------------------------------------------------------
-  // Sequencer state
+  // Sequencer
   // ---------------------------------------------------------------------------
-  phase_e                   phase;
-  logic   [            2:0] strip;
-  logic   [            2:0] last_strip;
-  logic   [            4:0] req_count;
-  logic   [            4:0] resp_count;
-  logic   [            1:0] issue_count;
-  logic   [            4:0] gen_count;
-  logic   [            4:0] row_count;
-  logic                     finish_step;
-  logic                     luma_setup_done;
-  logic                     dp_idle;
-  logic                     dc_start;
-  logic                     dc_done;
-  logic                     flags_clear;
-  logic                     src_fire;
-  logic   [ROW_INDEX_W-1:0] src_row_request;
-  logic                     strip_responses_done;
-  logic                     pcm_responses_done;
-  logic                     loop_strip;
-  logic                     loop_strip_done;
+  logic                   idle;
+  logic                   take_decision;
+  logic                   take_redecision;
+  logic [            4:0] resp_count;
+  logic                   own_line_req;
+  logic                   own_line_right;
+  logic                   own_line_resp_valid;
+  logic                   luma_setup_request;
+  logic                   luma_setup_done;
+  logic                   gen_active;
+  logic [            4:0] gen_count;
+  logic                   line_write;
+  logic                   finish_step;
+  logic [            4:0] row_count;
+  logic                   issue_valid;
+  block_tag_t             issue_tag;
+  logic                   dp_idle;
+  logic                   dc_start;
+  logic                   dc_done;
+  logic [            1:0] strip_y;
+  logic                   loop_load;
+  logic                   loop_strip_start;
+  logic                   loop_strip_done;
+  logic                   skip_report;
+  logic                   length_request;
+  logic                   length_done;
+  logic                   pcm_active;
+  logic                   copy_active;
+  logic                   outputs_quiet;
+  logic                   commit;
+  logic [ROW_INDEX_W-1:0] src_row_request;
 
-  logic                     outputs_quiet;
-  logic   [           15:0] length_bits;
-  logic                     own_line_req;
-  logic                     own_line_resp_valid;
-
-  assign src_fire = src.req_valid && src.req_ready;
-  assign strip_responses_done = (resp_count == 5'd4) || ((resp_count == 5'd3) && src.resp_valid);
-  assign pcm_responses_done = (resp_count == 5'(MB_ROWS - 1)) && src.resp_valid;
-
-  // Luma strips of an intra 4x4 macroblock go through the closed loop
-  assign loop_strip = is_intra4 && (phase == PHASE_CODE) && (strip < 3'(FIRST_CHROMA_STRIP));
-
-  always_comb begin
-    src.req_valid   = 1'b0;
-    src_row_request = ROW_INDEX_W'({strip, req_count[1:0]});
-    if (state == ST_STRIP_REQ) begin
-      src.req_valid = 1'b1;
-    end else if ((state == ST_PCM) && (req_count < 5'(MB_ROWS))) begin
-      src.req_valid   = 1'b1;
-      src_row_request = ROW_INDEX_W'(req_count);
-    end
-  end
+  pav_tq_seq u_seq (
+      .clk                (clk_gated),
+      .rst_n              (rst_n),
+      .abort              (frame.abort),
+      .start              (stage.start),
+      .idle               (idle),
+      .done               (stage.done),
+      .gate_request       (gate_request),
+      .decision_valid     (decision.valid),
+      .decision_type      (decision.decision.mb_type),
+      .output_slot_free   (syntax.free_slots != '0),
+      .redecide_valid     (decision.redecide_valid),
+      .redecide_type      (decision.redecision.mb_type),
+      .take_decision      (take_decision),
+      .take_redecision    (take_redecision),
+      .avail_top          (avail_top),
+      .last_in_row        (mb.last_in_row),
+      .mb_type            (dec_type),
+      .is_intra16         (is_intra16),
+      .is_intra4          (is_intra4),
+      .src_req_valid      (src.req_valid),
+      .src_req_ready      (src.req_ready),
+      .src_req_row        (src_row_request),
+      .src_resp_valid     (src.resp_valid),
+      .resp_count         (resp_count),
+      .own_line_req       (own_line_req),
+      .own_line_right     (own_line_right),
+      .own_line_resp_valid(own_line_resp_valid),
+      .setup_request      (luma_setup_request),
+      .setup_done         (luma_setup_done),
+      .gen_active         (gen_active),
+      .gen_count          (gen_count),
+      .line_write         (line_write),
+      .finish_step        (finish_step),
+      .pred_valid         (pred.valid),
+      .pred_ready         (pred.ready),
+      .row_count          (row_count),
+      .issue_valid        (issue_valid),
+      .issue_tag          (issue_tag),
+      .dp_idle            (dp_idle),
+      .dc_start           (dc_start),
+      .dc_done            (dc_done),
+      .strip_y            (strip_y),
+      .loop_load          (loop_load),
+      .loop_strip_start   (loop_strip_start),
+      .loop_strip_done    (loop_strip_done),
+      .skip_report        (skip_report),
+      .length_request     (length_request),
+      .length_done        (length_done),
+      .pcm_active         (pcm_active),
+      .copy_active        (copy_active),
+      .outputs_quiet      (outputs_quiet),
+      .commit             (commit)
+  );
 
   assign src.req_slot = mb.index[pav_pkg::SRC_SLOT_W-1:0];
   assign src.req_row  = src_row_request;
-
-  // Block issued in ST_STRIP_ISSUE
-  block_tag_t issue_tag;
-  logic       issue_valid;
-
-  always_comb begin
-    issue_valid          = (state == ST_STRIP_ISSUE);
-    issue_tag            = '0;
-    issue_tag.kind       = (phase == PHASE_SAD) ? ITEM_SAD : ITEM_BLOCK;
-    issue_tag.collect_dc = (phase == PHASE_COLLECT);
-    if (strip < 3'(FIRST_CHROMA_STRIP)) begin
-      issue_tag.comp = COMP_LUMA;
-      issue_tag.x    = issue_count;
-      issue_tag.y    = strip[1:0];
-    end else begin
-      issue_tag.comp = issue_count[1] ? COMP_CR : COMP_CB;
-      issue_tag.x    = {1'b0, issue_count[0]};
-      issue_tag.y    = {1'b0, strip[0]};
-    end
-    issue_tag.ac_only = (phase == PHASE_CODE) && ((issue_tag.comp != COMP_LUMA) || is_intra16);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Main state machine
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk_gated) begin
-    if (!rst_n || frame.abort) begin
-      state       <= ST_IDLE;
-      phase       <= PHASE_CODE;
-      strip       <= '0;
-      last_strip  <= '0;
-      req_count   <= '0;
-      resp_count  <= '0;
-      issue_count <= '0;
-      gen_count   <= '0;
-      row_count   <= '0;
-      finish_step <= 1'b0;
-    end else begin
-      case (state)
-        ST_IDLE: begin
-          if (stage.start) begin
-            state <= ST_DECISION;
-          end
-        end
-
-        ST_DECISION: begin
-          if (decision.valid && (syntax.free_slots != '0)) begin
-            case (decision.decision.mb_type)
-              pav_pkg::MB_I_PCM: begin
-                state <= ST_PCM;
-              end
-              pav_pkg::MB_I_16X16, pav_pkg::MB_I_4X4: begin
-                state <= (mb.y != '0) ? ST_LINE_REQ : ST_PRED_SETUP;
-              end
-              default: begin
-                state <= ST_PRED_WAIT;
-              end
-            endcase
-            req_count  <= '0;
-            resp_count <= '0;
-            row_count  <= '0;
-          end
-        end
-
-        ST_LINE_REQ: begin
-          state <= ST_LINE_WAIT;
-        end
-
-        ST_LINE_WAIT: begin
-          if (own_line_resp_valid) begin
-            state <= (is_intra4 && !mb.last_in_row) ? ST_RIGHT_REQ : ST_PRED_SETUP;
-          end
-        end
-
-        ST_RIGHT_REQ: begin
-          state <= ST_RIGHT_WAIT;
-        end
-
-        ST_RIGHT_WAIT: begin
-          if (own_line_resp_valid) begin
-            state <= ST_PRED_SETUP;
-          end
-        end
-
-        ST_PRED_SETUP: begin
-          if (luma_setup_done) begin
-            state     <= ST_PRED_GEN;
-            gen_count <= '0;
-          end
-        end
-
-        ST_PRED_GEN: begin
-          gen_count <= gen_count + 1'b1;
-          if (gen_count == 5'(PRED_BLOCKS + 1)) begin
-            state      <= ST_STRIP_REQ;
-            phase      <= PHASE_COLLECT;
-            strip      <= is_intra4 ? 3'(FIRST_CHROMA_STRIP) : '0;
-            last_strip <= 3'(STRIPS - 1);
-          end
-        end
-
-        ST_PRED_WAIT: begin
-          if (pred.valid) begin
-            row_count <= row_count + 1'b1;
-            if (row_count == 5'(MB_ROWS - 1)) begin
-              state      <= ST_STRIP_REQ;
-              last_strip <= 3'(STRIPS - 1);
-              if (dec_type == pav_pkg::MB_P_SKIP) begin
-                phase <= PHASE_SAD;
-                strip <= '0;
-              end else begin
-                phase <= PHASE_COLLECT;
-                strip <= 3'(FIRST_CHROMA_STRIP);
-              end
-            end
-          end
-        end
-
-        ST_STRIP_REQ: begin
-          if (src.resp_valid) begin
-            resp_count <= resp_count + 1'b1;
-          end
-          if (src_fire) begin
-            req_count <= req_count + 1'b1;
-            if (req_count == 5'd3) begin
-              state <= ST_STRIP_WAIT;
-            end
-          end
-        end
-
-        ST_STRIP_WAIT: begin
-          if (src.resp_valid) begin
-            resp_count <= resp_count + 1'b1;
-          end
-          if (strip_responses_done) begin
-            state       <= loop_strip ? ST_LOOP : ST_STRIP_ISSUE;
-            issue_count <= '0;
-            req_count   <= '0;
-            resp_count  <= '0;
-          end
-        end
-
-        ST_LOOP: begin
-          if (loop_strip_done) begin
-            state <= ST_STRIP_REQ;
-            strip <= strip + 1'b1;
-          end
-        end
-
-        ST_STRIP_ISSUE: begin
-          issue_count <= issue_count + 1'b1;
-          if (issue_count == 2'd3) begin
-            if (strip == last_strip) begin
-              state <= ST_DRAIN;
-            end else begin
-              state <= ST_STRIP_REQ;
-              strip <= strip + 1'b1;
-            end
-          end
-        end
-
-        ST_DRAIN: begin
-          if (dp_idle) begin
-            case (phase)
-              PHASE_SAD:     state <= ST_SKIP_REPORT;
-              PHASE_COLLECT: state <= ST_DC;
-              default:       state <= ST_LENGTH;
-            endcase
-          end
-        end
-
-        ST_DC: begin
-          if (dc_done) begin
-            state <= ST_STRIP_REQ;
-            phase <= PHASE_CODE;
-            strip <= '0;
-          end
-        end
-
-        ST_SKIP_REPORT: begin
-          if (decision.redecide_valid) begin
-            if (decision.redecision.mb_type == pav_pkg::MB_P_SKIP) begin
-              state     <= ST_COPY;
-              row_count <= '0;
-            end else begin
-              state <= ST_STRIP_REQ;
-              phase <= PHASE_COLLECT;
-              strip <= 3'(FIRST_CHROMA_STRIP);
-            end
-          end
-        end
-
-        ST_COPY: begin
-          row_count <= row_count + 1'b1;
-          if (row_count == 5'(MB_ROWS - 1)) begin
-            state <= ST_FINISH;
-          end
-        end
-
-        ST_LENGTH: begin
-          if (length_done) begin
-            state <= ST_ANSWER;
-          end
-        end
-
-        // The coded rows and words stay in the buffers and are overwritten by
-        // the samples, because neither entry commits before its header.
-        ST_ANSWER: begin
-          if (decision.redecide_valid) begin
-            if (decision.redecision.mb_type == pav_pkg::MB_I_PCM) begin
-              state      <= ST_PCM;
-              req_count  <= '0;
-              resp_count <= '0;
-            end else begin
-              state <= ST_FINISH;
-            end
-          end
-        end
-
-        ST_PCM: begin
-          if (src_fire) begin
-            req_count <= req_count + 1'b1;
-          end
-          if (src.resp_valid) begin
-            resp_count <= resp_count + 1'b1;
-          end
-          if (pcm_responses_done) begin
-            state <= ST_FINISH;
-          end
-        end
-
-        ST_FINISH: begin
-          if (outputs_quiet) begin
-            state       <= ST_LINE_WRITE;
-            finish_step <= 1'b0;
-          end
-        end
-
-        default: begin
-          finish_step <= 1'b1;
-          if (finish_step) begin
-            state <= ST_IDLE;
-          end
-        end
-      endcase
-    end
-  end
+  assign stage.busy   = !idle;
 
   // ---------------------------------------------------------------------------
   // Decision capture and QP
   // ---------------------------------------------------------------------------
-  logic take_redecision;
-
-  assign take_decision = (state == ST_DECISION) && decision.valid && (syntax.free_slots != '0);
-  assign take_redecision   = ((state == ST_SKIP_REPORT) || (state == ST_ANSWER)) &&
-      decision.redecide_valid;
   assign decision.tq_taken = take_decision;
-  assign flags_clear = take_decision;
 
   always_ff @(posedge clk_gated) begin
-    if (stage.start && (state == ST_IDLE)) begin
+    if (stage.start && idle) begin
       mb         <= stage.mb;
       recon_slot <= stage.slot;
     end
@@ -459,19 +198,12 @@ module pav_tq
   end
 
   // ---------------------------------------------------------------------------
-  // Skip SADs
+  // Skip SADs and length
   // ---------------------------------------------------------------------------
   logic [pav_pkg::SAD_W-1:0] sad_luma;
   logic [pav_pkg::SAD_W-1:0] sad_cb;
   logic [pav_pkg::SAD_W-1:0] sad_cr;
-
-  always_ff @(posedge clk_gated) begin
-    if (!rst_n || frame.abort) begin
-      skip_report <= 1'b0;
-    end else begin
-      skip_report <= (state == ST_DRAIN) && dp_idle && (phase == PHASE_SAD);
-    end
-  end
+  logic [              15:0] length_bits;
 
   assign decision.skip_sad_valid = skip_report;
   assign decision.skip_sad_luma  = sad_luma;
@@ -479,8 +211,6 @@ module pav_tq
   assign decision.skip_sad_cr    = sad_cr;
   assign decision.length_valid   = length_done;
   assign decision.length_bits    = length_bits;
-
-  assign dc_start = (state == ST_DRAIN) && dp_idle && (phase == PHASE_COLLECT);
 
   // ---------------------------------------------------------------------------
   // Intra neighbours and predictors
@@ -493,8 +223,6 @@ module pav_tq
   logic       [            1:0] pred_block_x;
   logic       [            1:0] pred_block_y;
   logic       [   SAMPLE_W-1:0] pred_block       [BLOCK_SIZE];
-
-  assign own_line_req = (state == ST_LINE_REQ) || (state == ST_RIGHT_REQ);
 
   // Intra 4x4 loop
   logic        [           SAMPLE_W-1:0]      loop_top          [        16];
@@ -532,16 +260,16 @@ module pav_tq
       .intra16_mode       (dec_intra16_mode),
       .chroma_mode        (dec_chroma_mode),
       .own_line_req       (own_line_req),
-      .own_line_right     (state == ST_RIGHT_REQ),
+      .own_line_right     (own_line_right),
       .own_line_resp_valid(own_line_resp_valid),
-      .line_write         (state == ST_LINE_WRITE),
+      .line_write         (line_write),
       .finish_step        (finish_step),
       .out_row_valid      (out_row_valid),
       .out_row            (out_row),
       .out_row_data       (out_row_data),
-      .setup_request      (state == ST_PRED_SETUP),
+      .setup_request      (luma_setup_request),
       .setup_done         (luma_setup_done),
-      .gen_active         (state == ST_PRED_GEN),
+      .gen_active         (gen_active),
       .gen_count          (gen_count),
       .block_valid        (pred_block_valid),
       .block_comp         (pred_block_comp),
@@ -581,11 +309,11 @@ module pav_tq
       .qp_luma          (qp_luma_split),
       .qp_chroma        (qp_chroma_split),
       .luma_dc_enable   (is_intra16),
-      .flags_clear      (flags_clear),
-      .src_valid        (src.resp_valid && (state != ST_PCM)),
+      .flags_clear      (take_decision),
+      .src_valid        (src.resp_valid && !pcm_active),
       .src_row          (resp_count[1:0]),
       .src_data         (src.resp_data),
-      .pred_row_valid   ((state == ST_PRED_WAIT) && pred.valid),
+      .pred_row_valid   (pred.ready && pred.valid),
       .pred_row         (pred.row),
       .pred_row_data    (pred.data),
       .pred_block_valid (pred_block_valid),
@@ -598,7 +326,7 @@ module pav_tq
       .loop_level       (loop_levels),
       .loop_recon_valid (loop_recon_valid),
       .loop_recon_x     (loop_recon_x),
-      .loop_recon_y     (strip[1:0]),
+      .loop_recon_y     (strip_y),
       .loop_recon       (loop_recon),
       .copy_row         (row_count),
       .copy_row_data    (copy_row_data),
@@ -623,12 +351,9 @@ module pav_tq
       .sad_cr           (sad_cr)
   );
 
-  assign pred.ready = (state == ST_PRED_WAIT);
-
   // ---------------------------------------------------------------------------
   // I_PCM samples, output rows and records
   // ---------------------------------------------------------------------------
-  logic                                  commit;
   logic        [                    3:0] cbp_luma;
   logic        [                    1:0] cbp_chroma;
   logic                                  qp_delta_present;
@@ -647,11 +372,11 @@ module pav_tq
       .is_intra         (is_intra),
       .prev_flags       (prev_flags),
       .rem_modes        (rem_modes),
-      .pcm_active       (state == ST_PCM),
+      .pcm_active       (pcm_active),
       .src_resp_valid   (src.resp_valid),
       .src_resp_data    (src.resp_data),
       .resp_count       (resp_count),
-      .copy_active      (state == ST_COPY),
+      .copy_active      (copy_active),
       .row_count        (row_count),
       .copy_row_data    (copy_row_data),
       .dp_row_valid     (dp_row_valid),
@@ -684,7 +409,7 @@ module pav_tq
   pav_tq_intra4 u_loop (
       .clk            (clk_gated),
       .rst_n          (dp_rst_n),
-      .load           ((state == ST_DC) && dc_done && is_intra4),
+      .load           (loop_load),
       .qp             (qp_luma),
       .clip_levels    (clip_levels),
       .modes          (decided.intra4_modes),
@@ -695,11 +420,11 @@ module pav_tq
       .top_right_luma (loop_top_right),
       .top_left_luma  (loop_top_left),
       .left_luma      (loop_left),
-      .src_valid      (src.resp_valid && (state != ST_PCM)),
+      .src_valid      (src.resp_valid && !pcm_active),
       .src_row        (resp_count[1:0]),
       .src_data       (src.resp_data),
-      .strip_start    ((state == ST_STRIP_WAIT) && strip_responses_done && loop_strip),
-      .strip_y        (strip[1:0]),
+      .strip_start    (loop_strip_start),
+      .strip_y        (strip_y),
       .strip_done     (loop_strip_done),
       .busy           (loop_busy),
       .levels_valid   (loop_levels_valid),
@@ -715,7 +440,7 @@ module pav_tq
     loop_level_tag.kind = ITEM_BLOCK;
     loop_level_tag.comp = COMP_LUMA;
     loop_level_tag.x    = loop_levels_x;
-    loop_level_tag.y    = strip[1:0];
+    loop_level_tag.y    = strip_y;
   end
 
   pav_tq_modes #(
@@ -740,13 +465,10 @@ module pav_tq
   // ---------------------------------------------------------------------------
   // Length estimate
   // ---------------------------------------------------------------------------
-  logic                           length_request;
   logic                           p_slice;
   logic [pav_pkg::MB_INDEX_W-1:0] skip_run;
 
-  assign commit         = (state == ST_FINISH) && outputs_quiet;
-  assign length_request = (state == ST_DRAIN) && dp_idle && (phase == PHASE_CODE);
-  assign p_slice        = (frame.cfg.frame_type == pav_pkg::FRAME_P);
+  assign p_slice = (frame.cfg.frame_type == pav_pkg::FRAME_P);
 
   // Skipped macroblocks ahead of this one in the slice
   always_ff @(posedge clk_gated) begin
@@ -788,8 +510,5 @@ module pav_tq
       .mb_end          (commit),
       .mb_pcm          (dec_type == pav_pkg::MB_I_PCM)
   );
-
-  assign stage.done = (state == ST_LINE_WRITE) && finish_step;
-  assign stage.busy = (state != ST_IDLE);
 
 endmodule

@@ -316,10 +316,7 @@ Each line gives an open point and its reason.
     macroblock that soon after an abort. No equivalence proof has been run
     for any of them and both waivers are used. They are listed in
     `dv/mutants/known.tsv`.
-19. `rtl/tq/pav_tq.sv` holds about 680 lines of logic since the intra 4x4
-    loop was added, past the 600-line split of the house style. Its sequencer
-    has not been split out yet.
-20. The cover points of the intra 4x4 search checker (`pav_intra4_chk`) were
+19. The cover points of the intra 4x4 search checker (`pav_intra4_chk`) were
     not collected, because `make coverage` has not been run since the merge.
     The transform has no cover points for its intra 4x4 loop, and
     `make test-tq` counts the same cases from its expected results instead.
