@@ -76,37 +76,37 @@ module pav_tq
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
-  logic                   idle;
-  logic                   take_decision;
-  logic                   take_redecision;
-  logic [            4:0] resp_count;
-  logic                   own_line_req;
-  logic                   own_line_right;
-  logic                   own_line_resp_valid;
-  logic                   luma_setup_request;
-  logic                   luma_setup_done;
-  logic                   gen_active;
-  logic [            4:0] gen_count;
-  logic                   line_write;
-  logic                   finish_step;
-  logic [            4:0] row_count;
-  logic                   issue_valid;
-  block_tag_t             issue_tag;
-  logic                   dp_idle;
-  logic                   dc_start;
-  logic                   dc_done;
-  logic [            1:0] strip_y;
-  logic                   loop_load;
-  logic                   loop_strip_start;
-  logic                   loop_strip_done;
-  logic                   skip_report;
-  logic                   length_request;
-  logic                   length_done;
-  logic                   pcm_active;
-  logic                   copy_active;
-  logic                   outputs_quiet;
-  logic                   commit;
-  logic [ROW_INDEX_W-1:0] src_row_request;
+  logic                         idle;
+  logic                         take_decision;
+  logic                         take_redecision;
+  logic       [            4:0] resp_count;
+  logic                         own_line_req;
+  logic                         own_line_right;
+  logic                         own_line_resp_valid;
+  logic                         luma_setup_request;
+  logic                         luma_setup_done;
+  logic                         gen_active;
+  logic       [            4:0] gen_count;
+  logic                         line_write;
+  logic                         finish_step;
+  logic       [            4:0] row_count;
+  logic                         issue_valid;
+  block_tag_t                   issue_tag;
+  logic                         dp_idle;
+  logic                         dc_start;
+  logic                         dc_done;
+  logic       [            1:0] strip_y;
+  logic                         loop_load;
+  logic                         loop_strip_start;
+  logic                         loop_strip_done;
+  logic                         skip_report;
+  logic                         length_request;
+  logic                         length_done;
+  logic                         pcm_active;
+  logic                         copy_active;
+  logic                         outputs_quiet;
+  logic                         commit;
+  logic       [ROW_INDEX_W-1:0] src_row_request;
 
   pav_tq_seq u_seq (
       .clk                (clk_gated),
@@ -164,8 +164,8 @@ module pav_tq
   );
 
   assign src.req_slot = mb.index[pav_pkg::SRC_SLOT_W-1:0];
-  assign src.req_row  = src_row_request;
-  assign stage.busy   = !idle;
+  assign src.req_row = src_row_request;
+  assign stage.busy = !idle;
 
   // ---------------------------------------------------------------------------
   // Decision capture and QP
@@ -215,14 +215,14 @@ module pav_tq
   // ---------------------------------------------------------------------------
   // Intra neighbours and predictors
   // ---------------------------------------------------------------------------
-  logic                         out_row_valid;
-  logic       [ROW_INDEX_W-1:0] out_row;
-  logic       [      ROW_W-1:0] out_row_data;
-  logic                         pred_block_valid;
-  component_e                   pred_block_comp;
-  logic       [            1:0] pred_block_x;
-  logic       [            1:0] pred_block_y;
-  logic       [   SAMPLE_W-1:0] pred_block       [BLOCK_SIZE];
+  logic                                       out_row_valid;
+  logic        [        ROW_INDEX_W-1:0]      out_row;
+  logic        [              ROW_W-1:0]      out_row_data;
+  logic                                       pred_block_valid;
+  component_e                                 pred_block_comp;
+  logic        [                    1:0]      pred_block_x;
+  logic        [                    1:0]      pred_block_y;
+  logic        [           SAMPLE_W-1:0]      pred_block        [BLOCK_SIZE];
 
   // Intra 4x4 loop
   logic        [           SAMPLE_W-1:0]      loop_top          [        16];

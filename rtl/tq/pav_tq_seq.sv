@@ -33,11 +33,11 @@ module pav_tq_seq
     input logic              is_intra4,
 
     // Source rows
-    output logic                                   src_req_valid,
-    input  logic                                   src_req_ready,
-    output logic        [pav_pkg::MB_ROW_INDEX_W-1:0] src_req_row,
-    input  logic                                   src_resp_valid,
-    output logic        [                     4:0] resp_count,
+    output logic                               src_req_valid,
+    input  logic                               src_req_ready,
+    output logic [pav_pkg::MB_ROW_INDEX_W-1:0] src_req_row,
+    input  logic                               src_resp_valid,
+    output logic [                        4:0] resp_count,
 
     // Line buffer and intra prediction
     output logic       own_line_req,
@@ -56,12 +56,12 @@ module pav_tq_seq
     output logic [4:0] row_count,
 
     // Datapath
-    output logic       issue_valid,
-    output block_tag_t issue_tag,
-    input  logic       dp_idle,
-    output logic       dc_start,
-    input  logic       dc_done,
-    output logic [1:0] strip_y,
+    output logic             issue_valid,
+    output block_tag_t       issue_tag,
+    input  logic             dp_idle,
+    output logic             dc_start,
+    input  logic             dc_done,
+    output logic       [1:0] strip_y,
 
     // Intra 4x4 loop
     output logic loop_load,
@@ -428,8 +428,8 @@ module pav_tq_seq
   // ---------------------------------------------------------------------------
   // State decodes
   // ---------------------------------------------------------------------------
-  assign take_decision = (state == ST_DECISION) && decision_valid && output_slot_free;
-  assign take_redecision = ((state == ST_SKIP_REPORT) || (state == ST_ANSWER)) && redecide_valid;
+  assign take_decision    = (state == ST_DECISION) && decision_valid && output_slot_free;
+  assign take_redecision  = ((state == ST_SKIP_REPORT) || (state == ST_ANSWER)) && redecide_valid;
 
   assign idle             = (state == ST_IDLE);
   assign done             = (state == ST_LINE_WRITE) && finish_step;
