@@ -306,16 +306,18 @@ Each line gives an open point and its reason.
     by the three bits that end a flush. The entropy coder must derive
     `bits(k)` another way before rate control other than fixed QP runs under
     CABAC.
-18. Deliberate test bugs M71, M78 and M81 of `dv/mutants/table.tsv` survive
-    `make test-intra`, `make test-tq` and `make test-md`. M71 adds a loop
-    pass that writes past the source block of the intra 4x4 search, and M78
-    writes a fifth left mode that does not exist. Simulation drops both
-    writes, so both look equivalent. M81 keeps the cost pipeline of mode
-    decision from clearing on an abort, which no test shows, because the
-    pipeline empties itself within five cycles and the testbench starts no
-    macroblock that soon after an abort. No equivalence proof has been run
-    for any of them and both waivers are used. They are listed in
-    `dv/mutants/known.tsv`.
+18. Deliberate test bugs M71, M78, M81 and M84 of `dv/mutants/table.tsv`
+    survive their tests (`make test-intra` for M71, `make test-md` for M81,
+    `make test-tq` for the others). M71 adds a loop pass that writes past the
+    source block of the intra 4x4 search, M78 writes a fifth left mode that
+    does not exist, and M84 writes a seventeenth product in the transform's
+    quantizer. Simulation drops these writes, so they look equivalent. M81
+    keeps the cost pipeline of mode decision from clearing on an abort, which
+    no test shows, because the pipeline empties itself within five cycles and
+    the testbench starts no macroblock that soon after an abort. No
+    equivalence proof has been completed for any of them (one for M84 did
+    not finish within ten minutes) and both waivers are used. They are
+    listed in `dv/mutants/known.tsv`.
 19. The cover points of the intra 4x4 search checker (`pav_intra4_chk`) were
     not collected, because `make coverage` has not been run since the merge.
     The transform has no cover points for its intra 4x4 loop, and
