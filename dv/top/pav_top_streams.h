@@ -12,6 +12,7 @@
 
 #include "pav_model.h"
 #include "pav_top_frames.h"
+#include "pav_top_parse.h"
 #include "pav_top_regs.h"
 
 namespace pav_top {
@@ -63,6 +64,16 @@ struct CaseNeeds {
   bool half_sample_skip_rejected = false;  // early skip at a half-sample vector coded with residual
   // Intra 4x4 cover points that the parse of the case's own stream must hit
   std::vector<std::string> cover;
+
+  // Measured on the stream by the harness's own parser
+  int  long_suffix_bins = 0;      // an IDR and a P picture each hold a coeff_abs_level_minus1
+                                  // suffix of at least this many bins (CABAC)
+  bool ipcm_mid_slice   = false;  // an IDR and a P picture each hold an I_PCM macroblock that
+                                  // is not the last of the slice
+
+  // Macroblock 0 of the first picture is within IPCM_LIMIT by its CAVLC length
+  // and above it by its CABAC bound, and is I_PCM (CABAC)
+  bool ipcm_cabac_only  = false;
 };
 
 struct StreamCase {
@@ -81,8 +92,10 @@ struct StreamCase {
 };
 
 // Every sequence case of the top level, in groups "stream" (sizes and
-// sources), "corner" (QP corners, I_PCM, far-off vectors) and "robust" (ring,
-// errors, reset, configuration changes, memory timing)
+// sources), "corner" (QP corners, I_PCM, far-off vectors), "robust" (ring,
+// errors, reset, configuration changes, memory timing), "cabac" (the same
+// kinds of case under CABAC) and "encode" (short CABAC cases that also run at
+// the 64-bit bus build)
 const std::vector<StreamCase>& stream_cases();
 
 // Jobs of one sequence file, every frame with the same settings
@@ -140,6 +153,10 @@ std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<p
 std::vector<std::string> unmet_skip_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
                                           const std::vector<JobSpec>& jobs);
 
+// The stimulus conditions a case needs, measured on the parsed stream. A case
+// that needs them and has no parsed picture fails.
+std::vector<std::string> unmet_stream_needs(const CaseNeeds& needs, const std::vector<ParsedPicture>& pictures);
+
 pav_model::Picture to_model_picture(const Nv12& frame);
 
 // One frame that ended with a status record, as seen by the decoder checks
@@ -156,11 +173,13 @@ struct CodedFrame {
 // reset or size change, decodes each run and compares every picture with the
 // model's reconstruction and the design's. Each run is also parsed down to its
 // coded vectors and intra 4x4 modes, and the vectors must stay in range. The
-// intra 4x4 cover points of the parsed pictures are added to cover_hit.
-// Returns one line per error.
+// intra 4x4 cover points of the parsed pictures are added to cover_hit, and
+// the parsed pictures of every run that parses are appended to parsed_runs,
+// if given. Returns one line per error.
 std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frames,
                                             const std::vector<JobSpec>& jobs, const std::string& stem,
-                                            int search_range_x, std::set<std::string>& cover_hit);
+                                            int search_range_x, std::set<std::string>& cover_hit,
+                                            std::vector<ParsedPicture>* parsed_runs = nullptr);
 
 // One line per cover point that the case needs and its stream did not hit
 std::vector<std::string> unmet_cover(const CaseNeeds& needs, const std::set<std::string>& cover_hit);

@@ -7,9 +7,10 @@ CASES_OUT      := $(BUILD)/cases
 STREAM_CASES   := testsrc_352x288 testsrc2_640x360 testsrc2_1920x1080 smptebars_250x134 \
                   smptebars_640x360 mandelbrot_352x288 pan_352x288 pan_302x170 rotate_640x360 \
                   edges_352x288 skipintra_320x192 noise_64x48 directions_208x96 text_184x58 \
-                  colour_256x144 stripes_256x144 pan_320x240
+                  colour_256x144 stripes_256x144 pan_320x240 checker_96x64 pcmpatch_128x96
 STREAM_FILES   := $(addprefix $(CASES_OUT)/,$(addsuffix .nv12,$(STREAM_CASES)))
-STREAM_CPP     := dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp dv/top/pav_top_cover.cpp \
+STREAM_CPP     := dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp dv/top/pav_top_cabac_parse.cpp \
+                  dv/top/pav_top_cover.cpp \
                   dv/top/pav_top_stream_run.cpp \
                   dv/top/pav_top_cases.cpp \
                   dv/top/pav_top_measure.cpp dv/top/pav_top_clk_probe.cpp \
@@ -21,7 +22,7 @@ STREAM_RUN     := $(STREAM_BIN) --seed 1 $(TOP_TB_RUN) +verilator+seed+1
 MODEL_CASES    := $(TOP_TB_BUILD)/model_cases
 
 .PHONY: test-top-cases-model test-top-streams test-top-stream-group test-top-corner-group \
-        test-top-robust-group test-top-intra4-group test-top-rate \
+        test-top-robust-group test-top-intra4-group test-top-cabac-group test-top-rate \
         test-top-measure
 .PHONY: test-top-corner-group-seed2 test-top-robust-group-seed2 test-top-seeds
 
@@ -31,14 +32,15 @@ $(CASES_OUT)/%.nv12: $(CASES_DIR)/pav_cases.sh $(CASES_DIR)/pav_synth.py
 # The cases on the model alone: model streams decoded by ffmpeg, vector
 # range and the stimulus conditions of each case
 MODEL_CASES_CPP := dv/top/pav_top_model_cases.cpp dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp \
-                   dv/top/pav_top_cover.cpp dv/top/pav_top_skip_needs.cpp
+                   dv/top/pav_top_cabac_parse.cpp dv/top/pav_top_cover.cpp dv/top/pav_top_skip_needs.cpp \
+                   dv/top/pav_top_known.cpp
 
 $(MODEL_CASES)/pav_top_model_cases: $(MODEL_CASES_CPP) $(wildcard dv/top/*.h) $(MODEL_SRC) $(MODEL_HDR)
 	mkdir -p $(@D)
 	$(CXX) $(MODEL_CXXFLAGS) -Idv/top -Idv/common -o $@ $(MODEL_CASES_CPP) $(MODEL_SRC)
 
 test-top-cases-model: $(MODEL_CASES)/pav_top_model_cases $(STREAM_FILES)
-	$< $(MODEL_CASES)
+	$< $(MODEL_CASES) --known-failures $(CURDIR)/dv/top/known_failures.tsv
 
 # The design build with the model, shared by both groups
 $(STREAM_BIN): $(wildcard dv/top/*.cpp dv/top/*.h dv/common/*.cpp dv/common/*.h dv/model/*.cpp dv/model/*.h) \
@@ -58,6 +60,9 @@ test-top-robust-group: $(STREAM_BIN) $(STREAM_FILES)
 test-top-intra4-group: $(STREAM_BIN) $(STREAM_FILES)
 	$(STREAM_RUN) --group intra4
 
+test-top-cabac-group: $(STREAM_BIN) $(STREAM_FILES)
+	$(STREAM_RUN) --group cabac
+
 # Further seeds. A seed draws the memory model's latencies and back-pressure
 # and the simulator's initial state, and above seed 1 it spreads the
 # software's register accesses and polls. Any case or group runs at a list of
@@ -76,10 +81,13 @@ test-top-robust-group-seed2: $(STREAM_BIN) $(STREAM_FILES)
 test-top-seeds: $(STREAM_BIN) $(STREAM_FILES)
 	set -e; $(foreach seed,$(SEEDS),$(call stream_run_at,$(seed)) $(SELECT);)
 
-# The four groups and the second seed, side by side under make -j 2
+# The five groups and the second seed, side by side under make -j 2
 test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-group test-top-intra4-group \
-                  test-top-corner-group-seed2 test-top-robust-group-seed2
+                  test-top-cabac-group test-top-corner-group-seed2 test-top-robust-group-seed2
 	@echo "PASS test-top-streams"
+
+# Sequences of the CABAC cases in the encode group
+test-top-encode: $(CASES_OUT)/pan_302x170.nv12 $(CASES_OUT)/pcmpatch_128x96.nv12
 
 # CBR and column refresh on the design, with the CPB and one-second window
 # checks of the rate cases
