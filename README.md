@@ -203,7 +203,7 @@ per unit in `tools/README.rst`.
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision) and 0.04 ns (integer search, and the transform with intra 4x4 and the CABAC bound), 0.10 ns for the intra search after intra 4x4, 0.24 ns for the entropy coder with both CABAC modules, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, and the transform with intra 4x4, the CABAC bound and the luma DC change) and 0.04 ns (integer search), 0.10 ns for the intra search after intra 4x4, 0.24 ns for the entropy coder with both CABAC modules, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -1.96% worst (CAVLC), -2.87% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
@@ -283,9 +283,11 @@ Each line gives an open point and its reason.
    motion compensation unit tests do not run at that profile. The profile
    that `make test-ime` uses was measured with testbench readers, not with
    the real units.
-8. The setup margins at 96 MHz are small: 0.01 ns for mode decision, 0.04
-   ns for the integer search and the transform (0.02 to 0.18 ns in the runs
-   of `make synth-tq` as its CABAC length bound changed). Rate control met
+8. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
+   transform, 0.04 ns for the integer search. The transform gave 0.02 to
+   0.18 ns in the runs of `make synth-tq` as its CABAC length bound changed,
+   and 0.01 ns after the luma DC change, with the latest path in the length
+   report. Rate control met
    it with 0.08 ns and 0.20 ns in two runs of `make synth-rc` on nearly the
    same design.
 9. The synthesis warning check of `make synth` waives a read past the end of
