@@ -219,7 +219,7 @@ per unit in `tools/README.rst`.
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision) and 0.04 ns (integer search, and the transform with intra 4x4 and the CABAC bound), 0.10 ns for the intra search after intra 4x4, 0.24 ns for the entropy coder with both CABAC modules, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, and the transform with intra 4x4, the CABAC bound and the luma DC change) and 0.04 ns (integer search), 0.10 ns for the intra search after intra 4x4, 0.24 ns for the entropy coder with both CABAC modules, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -3.12% worst (CAVLC), -3.12% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
@@ -297,9 +297,11 @@ Each line gives an open point and its reason.
    motion compensation unit tests do not run at that profile. The profile
    that `make test-ime` uses was measured with testbench readers, not with
    the real units.
-8. The setup margins at 96 MHz are small: 0.01 ns for mode decision, 0.04
-   ns for the integer search and the transform (0.02 to 0.18 ns in the runs
-   of `make synth-tq` as its CABAC length bound changed). Rate control met
+8. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
+   transform, 0.04 ns for the integer search. The transform gave 0.02 to
+   0.18 ns in the runs of `make synth-tq` as its CABAC length bound changed,
+   and 0.01 ns after the luma DC change, with the latest path in the length
+   report. Rate control met
    it with 0.08 ns and 0.20 ns in two runs of `make synth-rc` on nearly the
    same design.
 9. The synthesis warning check of `make synth` waives a read past the end of
@@ -361,24 +363,23 @@ Each line gives an open point and its reason.
     each of its two runs). The coder must report the bits it has counted
     but not written at each mark before CBR or VBR runs under CABAC. CBR and
     VBR run at the top level under CAVLC only.
-18. Deliberate test bugs M71, M78 and M81 of `dv/mutants/table.tsv` survive
-    `make test-intra`, `make test-tq` and `make test-md`. M71 adds a loop
-    pass that writes past the source block of the intra 4x4 search, and M78
-    writes a fifth left mode that does not exist. Simulation drops both
-    writes, so both look equivalent. M81 keeps the cost pipeline of mode
-    decision from clearing on an abort, which no test shows, because the
-    pipeline empties itself within five cycles and the testbench starts no
-    macroblock that soon after an abort. No equivalence proof has been run
-    for any of them and both waivers are used. They are listed in
-    `dv/mutants/known.tsv`.
-19. `rtl/tq/pav_tq.sv` holds about 680 lines of logic since the intra 4x4
-    loop was added, past the 600-line split of the house style. Its sequencer
-    has not been split out yet.
-20. The cover points of the intra 4x4 search checker (`pav_intra4_chk`) were
+18. Deliberate test bugs M71, M78, M81 and M102 of `dv/mutants/table.tsv`
+    survive their tests (`make test-intra` for M71, `make test-md` for M81,
+    `make test-tq` for the others). M71 adds a loop pass that writes past the
+    source block of the intra 4x4 search, M78 writes a fifth left mode that
+    does not exist, and M102 writes a seventeenth product in the transform's
+    quantizer. Simulation drops these writes, so they look equivalent. M81
+    keeps the cost pipeline of mode decision from clearing on an abort, which
+    no test shows, because the pipeline empties itself within five cycles and
+    the testbench starts no macroblock that soon after an abort. No
+    equivalence proof has been completed for any of them (one for M102 did
+    not finish within ten minutes) and both waivers are used. They are
+    listed in `dv/mutants/known.tsv`.
+19. The cover points of the intra 4x4 search checker (`pav_intra4_chk`) were
     not collected, because `make coverage` has not been run since the merge.
     The transform has no cover points for its intra 4x4 loop, and
     `make test-tq` counts the same cases from its expected results instead.
-21. An aborted frame is counted by rate control when the abort comes after
+20. An aborted frame is counted by rate control when the abort comes after
     the frame's access unit size has reached it, and the model is not run on
     such a case. No top-level case aborts a CBR or VBR frame.
 22. The rate control cases of section 3.7 of the test plan pass on the
