@@ -197,6 +197,7 @@ module pav_md_tb;
   int          model_early_skips;
   int          records           [MAX_MBS] [RECORD_FIELDS];
   int          aborts;
+  int          early_aborts;
 
   function automatic void fail(input string what);
     errors++;
@@ -793,6 +794,120 @@ module pav_md_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Abort while the cost pipeline runs
+  // ---------------------------------------------------------------------------
+  // The sequencer takes nine cycles from the abort pulse to the next frame
+  // start (drain, end, idle, decide, rate control request) and the pipeline
+  // control two more to issue a stage, so the next macroblock starts twelve
+  // cycles after the abort at the earliest.
+  localparam int ABORT_TO_FRAME = 9;
+  localparam int FRAME_TO_START = 3;
+
+  // One intra macroblock in slot 0 of a one-macroblock I picture
+  task automatic start_intra(input int intra16_satd, input int intra4_cost, output int expected);
+    int            fractional_x[9];
+    int            fractional_y[9];
+    int            type_costs  [4];
+    int            quadrant_x  [4];
+    int            quadrant_y  [4];
+    int            mvd_x       [4];
+    int            mvd_y       [4];
+    int            predictor_x;
+    int            predictor_y;
+    int            skip_x;
+    int            skip_y;
+    fme_result_t   fme;
+    intra_result_t intra;
+
+    fme = '0;
+    for (int part = 0; part < 9; part++) begin
+      fractional_x[part] = 0;
+      fractional_y[part] = 0;
+    end
+    for (int kind = 0; kind < PART_TYPES; kind++) begin
+      type_costs[kind] = 700000;
+      fme.costs[kind]  = COST_W'(type_costs[kind]);
+    end
+    intra              = '0;
+    intra.intra16_cost = COST_W'(intra16_satd);
+    intra.intra4_cost  = COST_W'(intra4_cost);
+    ime_results[0]     = '0;
+    ime_results[0].qp  = QP_W'(28);
+    ime_out.entry[0]   = ime_results[0];
+    s2_out.fme[0]      = fme;
+    s2_out.intra[0]    = intra;
+    md_model_decide(0, 0, 0, 0, 28, fractional_x, fractional_y, type_costs, intra16_satd,
+                    intra4_cost, expected, quadrant_x, quadrant_y, mvd_x, mvd_y, predictor_x,
+                    predictor_y, skip_x, skip_y);
+
+    stage.start = 1'b1;
+    stage.mb    = position(0);
+    stage.slot  = 1'b0;
+    @(negedge clk);
+    stage.start = 1'b0;
+  endtask
+
+  task automatic pulse_frame_start();
+    frame.cfg                   = '0;
+    frame.cfg.frame_type        = FRAME_IDR;
+    frame.cfg.width_mbs         = (MB_X_W + 1)'(1);
+    frame.cfg.height_mbs        = (MB_Y_W + 1)'(1);
+    frame.cfg.coding.width      = PIC_DIM_W'(16);
+    frame.cfg.coding.height     = PIC_DIM_W'(16);
+    frame.cfg.coding.ipcm_limit = 16'(3200);
+    frame.frame_start           = 1'b1;
+    frame.frame_active          = 1'b1;
+    @(negedge clk);
+    frame.frame_start = 1'b0;
+    md_model_frame(1, 1);
+  endtask
+
+  // The aborted macroblock favours I_NxN and the next one I_16x16, so a cost
+  // result left over from the abort would change the type of the next one.
+  task automatic run_early_abort(input int delay);
+    int waited;
+    int stale_type;
+    int expected;
+
+    width_mbs  = 1;
+    height_mbs = 1;
+    mb_count   = 1;
+    p_picture  = 1'b0;
+    pulse_frame_start();
+    start_intra(40000, 1000, stale_type);
+    repeat (delay - 1) @(negedge clk);
+    frame.abort = 1'b1;
+    @(negedge clk);
+    frame.abort = 1'b0;
+
+    repeat (ABORT_TO_FRAME - 1) @(negedge clk);
+    pulse_frame_start();
+    repeat (FRAME_TO_START - 1) @(negedge clk);
+    start_intra(100, 700000, expected);
+    if (expected == stale_type) fail("early abort case does not separate the two types");
+
+    waited = 0;
+    while (!decision.valid && waited < WAIT_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= WAIT_LIMIT) begin
+      fail($sformatf("no decision after an abort %0d cycles into the costs", delay));
+    end else if (int'(decision.decision.mb_type) != expected) begin
+      fail($sformatf("abort %0d cycles into the costs: next type %0d, expected %0d", delay,
+                     int'(decision.decision.mb_type), expected));
+    end
+
+    // Leave the unit idle for the next case
+    frame.abort = 1'b1;
+    @(negedge clk);
+    frame.abort = 1'b0;
+    repeat (20) @(negedge clk);
+    frame.frame_active = 1'b0;
+    early_aborts++;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Frames
   // ---------------------------------------------------------------------------
   initial begin
@@ -870,6 +985,12 @@ module pav_md_tb;
       end
     end
 
+    // Aborts one to five cycles after a start, inside the cost pipeline
+    picture_mode = 1'b0;
+    for (int delay = 1; delay <= 5; delay++) begin
+      run_early_abort(delay);
+    end
+
     // The clock gate closes once the unit is idle
     repeat (5) @(negedge clk);
     if (dut.u_clk_gate.enable) fail("clock gate open while idle");
@@ -883,14 +1004,15 @@ module pav_md_tb;
       end
     end
     if (model_type_count[int'(MB_I_4X4)] == 0) fail("no I_NxN macroblock in the coded pictures");
-    if (sad_fallbacks == 0 || pcm_fallbacks == 0 || zero_skips == 0 || aborts == 0) begin
+    if (sad_fallbacks == 0 || pcm_fallbacks == 0 || zero_skips == 0 || aborts == 0 ||
+        early_aborts == 0) begin
       fail("a fallback or an abort never occurred");
     end
     $display(
-        "types %0d %0d %0d %0d %0d %0d %0d %0d, skip answers %0d, fallbacks %0d %0d %0d, aborts %0d",
+        "types %0d %0d %0d %0d %0d %0d %0d %0d, skip answers %0d, fallbacks %0d %0d %0d, aborts %0d %0d",
         type_count[0], type_count[1], type_count[2], type_count[3], type_count[4], type_count[5],
         type_count[6], type_count[7], skip_answers, sad_fallbacks, pcm_fallbacks, zero_skips,
-        aborts);
+        aborts, early_aborts);
     $display("coded pictures: types %0d %0d %0d %0d %0d %0d %0d %0d, early skips %0d",
              model_type_count[0], model_type_count[1], model_type_count[2], model_type_count[3],
              model_type_count[4], model_type_count[5], model_type_count[6], model_type_count[7],
