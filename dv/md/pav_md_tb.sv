@@ -803,8 +803,9 @@ module pav_md_tb;
   localparam int ABORT_TO_FRAME = 9;
   localparam int FRAME_TO_START = 3;
 
-  // One intra macroblock in slot 0 of a one-macroblock I picture
-  task automatic start_intra(input int intra16_satd, input int intra4_cost, output int expected);
+  // The only macroblock of a P picture, in slot 0
+  task automatic start_single(input int inter_cost, input int intra16_satd, input int intra4_cost,
+                              output int expected);
     int            fractional_x[9];
     int            fractional_y[9];
     int            type_costs  [4];
@@ -825,7 +826,7 @@ module pav_md_tb;
       fractional_y[part] = 0;
     end
     for (int kind = 0; kind < PART_TYPES; kind++) begin
-      type_costs[kind] = 700000;
+      type_costs[kind] = inter_cost;
       fme.costs[kind]  = COST_W'(type_costs[kind]);
     end
     intra              = '0;
@@ -836,7 +837,7 @@ module pav_md_tb;
     ime_out.entry[0]   = ime_results[0];
     s2_out.fme[0]      = fme;
     s2_out.intra[0]    = intra;
-    md_model_decide(0, 0, 0, 0, 28, fractional_x, fractional_y, type_costs, intra16_satd,
+    md_model_decide(0, 0, 1, 0, 28, fractional_x, fractional_y, type_costs, intra16_satd,
                     intra4_cost, expected, quadrant_x, quadrant_y, mvd_x, mvd_y, predictor_x,
                     predictor_y, skip_x, skip_y);
 
@@ -849,7 +850,7 @@ module pav_md_tb;
 
   task automatic pulse_frame_start();
     frame.cfg                   = '0;
-    frame.cfg.frame_type        = FRAME_IDR;
+    frame.cfg.frame_type        = FRAME_P;
     frame.cfg.width_mbs         = (MB_X_W + 1)'(1);
     frame.cfg.height_mbs        = (MB_Y_W + 1)'(1);
     frame.cfg.coding.width      = PIC_DIM_W'(16);
@@ -862,8 +863,10 @@ module pav_md_tb;
     md_model_frame(1, 1);
   endtask
 
-  // The aborted macroblock favours I_NxN and the next one I_16x16, so a cost
-  // result left over from the abort would change the type of the next one.
+  // The aborted macroblock favours P_L0_16x16 and the next one I_16x16, so a
+  // cost result left over from the abort would change the type of the next
+  // one. The intra choice of a P picture is taken last in the cost pipeline,
+  // which makes it the result most exposed to a stale done.
   task automatic run_early_abort(input int delay);
     int waited;
     int stale_type;
@@ -872,9 +875,9 @@ module pav_md_tb;
     width_mbs  = 1;
     height_mbs = 1;
     mb_count   = 1;
-    p_picture  = 1'b0;
+    p_picture  = 1'b1;
     pulse_frame_start();
-    start_intra(40000, 1000, stale_type);
+    start_single(1000, 40000, 700000, stale_type);
     repeat (delay - 1) @(negedge clk);
     frame.abort = 1'b1;
     @(negedge clk);
@@ -883,7 +886,7 @@ module pav_md_tb;
     repeat (ABORT_TO_FRAME - 1) @(negedge clk);
     pulse_frame_start();
     repeat (FRAME_TO_START - 1) @(negedge clk);
-    start_intra(100, 700000, expected);
+    start_single(700000, 100, 700000, expected);
     if (expected == stale_type) fail("early abort case does not separate the two types");
 
     waited = 0;
