@@ -16,7 +16,7 @@ formal-%:
 	@command -v sby > /dev/null || { echo "FAIL formal: sby missing"; exit 1; }
 	python3 dv/formal/pav_formal_run.py dv/formal $(FORMAL_BUILD) --only $*
 
-.PHONY: prove-m30 prove-m47
+.PHONY: prove-m30 prove-m35 prove-m47 prove-m83 prove-m89
 
 # Mutant M30 against the record path, unbounded by k-induction
 prove-m30:
@@ -26,3 +26,24 @@ prove-m30:
 # k-induction
 prove-m47:
 	bash dv/formal/prove_m47.sh
+
+# Mutant M35 against the predictor median of the fractional search package
+prove-m35:
+	bash dv/formal/prove_m35.sh
+
+# Rate control sources of the partitioned proofs
+PROVE_RC_FILES := rtl/pav_pkg.sv rtl/rc/pav_rc_pkg.sv rtl/rc/pav_rc_mul.sv rtl/rc/pav_rc_div.sv \
+                  rtl/lib/pav_fifo.sv
+PROVE_RAM_FILES := rtl/lib/pav_ram_sp.sv rtl/lib/pav_ram_sp_macro.sv \
+                   rtl/lib/sram_models/pav_sram_1p_model.sv \
+                   rtl/lib/sram_models/RM_IHPSG13_1P_256x32_c2_bm_bist.sv
+
+# Mutant M83 against the macroblock QP stage, every partition by k-induction
+prove-m83:
+	bash dv/formal/prove_eqy.sh M83 pav_rc_mb $(PROVE_RC_FILES) rtl/rc/pav_rc_mb.sv
+
+# Mutant M89 against the frame stage with its history, every partition by
+# k-induction
+prove-m89:
+	bash dv/formal/prove_eqy.sh M89 pav_rc_frame $(PROVE_RC_FILES) $(PROVE_RAM_FILES) \
+	  rtl/rc/pav_rc_history.sv rtl/rc/pav_rc_frame.sv

@@ -1,0 +1,106 @@
+#!/bin/bash
+# -----------------------------------------------------------------------------
+# prove_eqy.sh
+# Equivalence proof of one mutant row by partitions
+# -----------------------------------------------------------------------------
+#
+# Usage: prove_eqy.sh [--nomatch NAME]... ID TOP FILE...
+# Applies row ID of the mutant table to a copy of its file and proves with EQY
+# that module TOP read from FILE... (paths from the repository root, the row's
+# file among them) is equivalent to the same module read with the copy. Every
+# partition is proved by k-induction, so the result is unbounded. An x that
+# the copy produces, such as a read past the end of a vector, is taken as any
+# value. A signal given with --nomatch is not taken as a cut point, so the
+# partition that reads it also holds its logic and state (such as a counter
+# whose range keeps an x from being read). Prints PASS or FAIL and exits 0
+# only on PASS.
+
+set -euo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/table.tsv
+nomatch=()
+while [ "${1:-}" = --nomatch ]; do
+  nomatch+=("$2")
+  shift 2
+done
+[ $# -ge 3 ] || { echo "FAIL prove: usage prove_eqy.sh [--nomatch NAME]... ID TOP FILE..."; exit 1; }
+id=$1
+top=$2
+shift 2
+name=prove-$(tr 'A-Z' 'a-z' <<< "$id")
+work=$root/build/formal/$(tr 'A-Z' 'a-z' <<< "$id")
+depth=${PROOF_DEPTH:-4}
+
+for tool in eqy sby yosys; do
+  command -v "$tool" > /dev/null || { echo "FAIL $name: $tool not found"; exit 1; }
+done
+
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+[ -n "$row" ] || { echo "FAIL $name: no row $id"; exit 1; }
+field() { awk -F'\t' -v n="$1" '{ print $n }' <<< "$row"; }
+file=$(field 3)
+line=$(field 4)
+old=$(field 6)
+new=$(field 7)
+
+rm -rf "$work"
+mkdir -p "$work/mutant"
+
+# Mutant copy under the same module name, read only by the gate design
+python3 - "$root/$file" "$line" "$old" "$new" "$work/mutant/$(basename "$file")" <<'PY'
+import sys
+path, line, old, new, out = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4], sys.argv[5]
+text = open(path).read().split("\n")
+if old not in text[line - 1]:
+    sys.exit("line of the row is gone")
+text[line - 1] = text[line - 1].replace(old, new, 1)
+open(out, "w").write("\n".join(text))
+PY
+
+gold=()
+gate=()
+found=0
+for source in "$@"; do
+  [ -f "$root/$source" ] || { echo "FAIL $name: $source missing"; exit 1; }
+  gold+=("$root/$source")
+  if [ "$source" = "$file" ]; then
+    gate+=("$work/mutant/$(basename "$file")")
+    found=1
+  else
+    gate+=("$root/$source")
+  fi
+done
+[ $found -eq 1 ] || { echo "FAIL $name: $file is not among the sources"; exit 1; }
+
+{
+  echo "[gold]"
+  echo "plugin -i slang"
+  echo "read_slang --top $top ${gold[*]}"
+  echo "prep -top $top"
+  echo
+  echo "[gate]"
+  echo "plugin -i slang"
+  echo "read_slang --top $top ${gate[*]}"
+  echo "prep -top $top"
+  echo
+  if [ ${#nomatch[@]} -gt 0 ]; then
+    echo "[match $top]"
+    for signal in "${nomatch[@]}"; do
+      echo "gold-nomatch $signal"
+      echo "gate-nomatch $signal"
+    done
+    echo
+  fi
+  echo "[strategy sby]"
+  echo "use sby"
+  echo "depth $depth"
+  echo "engine smtbmc bitwuzla"
+} > "$work/$id.eqy"
+
+if (cd "$work" && eqy -f "$id.eqy" > eqy.log 2>&1) && grep -q "DONE (PASS" "$work/eqy.log"; then
+  echo "PASS $name: $id is equivalent (every partition by k-induction, depth $depth)"
+  exit 0
+fi
+tail -20 "$work/eqy.log"
+echo "FAIL $name: see $work/eqy.log"
+exit 1
