@@ -8,7 +8,9 @@
 # Applies row ID of the mutant table to a copy of its file and proves with EQY
 # that module TOP read from FILE... (paths from the repository root, the row's
 # file among them) is equivalent to the same module read with the copy. Every
-# partition is proved by k-induction, so the result is unbounded. An x that
+# partition is proved by temporal induction, first with the SAT solver of
+# Yosys and then with SymbiYosys for any partition left, so the result is
+# unbounded. An x that
 # the copy produces, such as a read past the end of a vector, is taken as any
 # value. A signal given with --nomatch is not taken as a cut point, so the
 # partition that reads it also holds its logic and state (such as a counter
@@ -91,6 +93,10 @@ done
     done
     echo
   fi
+  echo "[strategy sat]"
+  echo "use sat"
+  echo "depth $depth"
+  echo
   echo "[strategy sby]"
   echo "use sby"
   echo "depth $depth"
@@ -98,7 +104,7 @@ done
 } > "$work/$id.eqy"
 
 if (cd "$work" && eqy -f "$id.eqy" > eqy.log 2>&1) && grep -q "DONE (PASS" "$work/eqy.log"; then
-  echo "PASS $name: $id is equivalent (every partition by k-induction, depth $depth)"
+  echo "PASS $name: $id is equivalent (every partition by induction, depth $depth)"
   exit 0
 fi
 tail -20 "$work/eqy.log"

@@ -16,7 +16,7 @@ formal-%:
 	@command -v sby > /dev/null || { echo "FAIL formal: sby missing"; exit 1; }
 	python3 dv/formal/pav_formal_run.py dv/formal $(FORMAL_BUILD) --only $*
 
-.PHONY: prove-m30 prove-m35 prove-m47 prove-m83 prove-m89
+.PHONY: prove-m30 prove-m35 prove-m37 prove-m47 prove-m83 prove-m89
 
 # Mutant M30 against the record path, unbounded by k-induction
 prove-m30:
@@ -30,6 +30,11 @@ prove-m47:
 # Mutant M35 against the predictor median of the fractional search package
 prove-m35:
 	bash dv/formal/prove_m35.sh
+
+# Mutant M37 against the candidate selection of the fractional search,
+# unbounded by PDR
+prove-m37:
+	bash dv/formal/prove_m37.sh
 
 # Rate control sources of the partitioned proofs
 PROVE_RC_FILES := rtl/pav_pkg.sv rtl/rc/pav_rc_pkg.sv rtl/rc/pav_rc_mul.sv rtl/rc/pav_rc_div.sv \
