@@ -641,6 +641,9 @@ axi_rd_order  ``pav_axi_rd``   as above              a chosen burst is answered 
                                                      carry its address to the error report
                                                      and reach the client unless an abort
                                                      dropped it
+ctrl_abort    ``pav_ctrl``     as ctrl_queues        no stage starts in the cycle of a
+                                                     frame abort or in the 11 cycles after
+                                                     it
 ============= ================ ===================== ======================================
 
 The environment of each proof is assumed as follows. Reset is asserted in
@@ -687,13 +690,58 @@ fifo_depth3      unbounded 8       pass     3
 fifo_depth4      unbounded 8       pass     3
 clk_gate         unbounded 6       pass     2
 ctrl_queues      unbounded 4       pass     214
+ctrl_abort       unbounded PDR     pass     12
 axi_rd_route     bounded   18      pass     517
 axi_rd_order     bounded   10      pass     188
 ================ ========= ======= ======== ========
 
-The whole target took 15 min 28 s. The read routing proofs are bounded,
+The whole target took 15 min 28 s, before ctrl_abort was added. The
+ctrl_abort row was measured alone with ``make formal-ctrl_abort``, with the
+PDR engine, after k-induction of depth 14 had not closed in 20 minutes. The read routing proofs are bounded,
 because the solver time grows steeply with depth (the step from 18 to 19
 cycles alone took over 5 minutes). They cover the first 18 and 10 cycles
 after reset only, and whether these depths reach a full slot table was not
 checked.
 
+5.4 Mutant equivalence
+----------------------
+
+A deliberate test bug that survives its unit test is either given a new test
+or proved equivalent to the design. Each proof applies the row of the mutant
+table to a copy of its file, so the product RTL is never changed. A miter
+proof (SymbiYosys, k-induction) instantiates the module holding the line and
+its mutant copy with shared inputs. A partitioned proof (EQY) matches the
+two designs by name and proves every partition by k-induction. A value that
+the mutant reads past the end of a vector is left as x and made a free value
+before any optimization, so the proof holds for every value that synthesis
+could give it. ``make mutants`` counts a row of ``dv/mutants/proofs.tsv`` as
+equivalent only when its target passes.
+
+The proofs are given in the following table. The depth is that of the
+induction step, and PDR proofs have none.
+
+====== ========== ======================== ============== ========================
+Row    Target     Module                   Kind           Assumptions
+====== ========== ======================== ============== ========================
+M30    prove-m30  ``pav_tq_record``        miter, 24      no macroblock between a
+                                                          reset and the first
+                                                          frame start
+M35    prove-m35  ``median`` of            miter, no      none
+                  ``pav_fme_pkg``          state
+M37    prove-m37  ``pav_fme_select``       miter, PDR     reset in the first
+                                                          cycle, one power-up
+                                                          state of both copies
+M47    prove-m47  ``pav_ec_cabac_arith``   miter, 8       BIN_START ahead of every
+                                                          coded bin after a reset
+                                                          or clear
+M83    prove-m83  ``pav_rc_mb``            EQY, 4         none
+M89    prove-m89  ``pav_rc_frame``         EQY, 4         none
+====== ========== ======================== ============== ========================
+
+M35, M83 and M89 passed through ``make mutant-M35``, ``make mutant-M83``
+and ``make mutant-M89``, which run the unit test on the mutant copy and then
+the proof. The proof of M37 had not closed when this plan was written, so
+M37 stays in ``dv/mutants/known.tsv`` with the other survivors and their
+reasons. The mutant of M50 was run through the miter of prove-m47 with the
+bit past the end left free, and a bounded run found a difference at step 4,
+so M50 is not equivalent.

@@ -303,20 +303,18 @@ Each line gives an open point and its reason.
     on an earlier tree and has not been repeated on the merged one. The two AXI read routing
     proofs are bounded (depths 18 and 10), because the solver time grows
     steeply with depth.
-13. Deliberate test bugs M35 and M37 of `dv/mutants/table.tsv` survive
-    `make test-fme`. Each looks equivalent by reading (M35 takes the smaller
-    of two equal vector components by `<=` instead of `<`, M37 lets the
-    candidate row selection match a row that is only reached while no row is
-    selected), but no equivalence proof has been run and both waivers are
-    used. They are listed in `dv/mutants/known.tsv`. M30 is proved
-    equivalent (`make prove-m30`), and so is M47 (`make prove-m47`). M50
+13. Deliberate test bugs M30, M35, M47, M83 and M89 of
+    `dv/mutants/table.tsv` survive their unit tests and are proved
+    equivalent to the design (`make prove-m30`, `prove-m35`, `prove-m47`,
+    `prove-m83`, `prove-m89`, listed in `dv/mutants/proofs.tsv`). M37
+    survives `make test-fme` and looks equivalent by reading, but its proof
+    (`make prove-m37`, PDR on the candidate selection) had not closed when
+    this list was written, so it stays in `dv/mutants/known.tsv`. M50
     survives `make test-ec-cabac`: it makes the CABAC coder's leading-zero
-    loop read one bit past the end of the range, which Verilator reads as
-    0, so only a four-state run could show it. It is listed in
-    `dv/mutants/known.tsv` as well. M83 and M89 survive `make test-rc`. Each
-    sends a value through a branch that assigns the same value (a QP equal to
-    QP_MAX, a shortfall of 0), so both look equivalent by reading, but no
-    proof has been run. They are listed in `dv/mutants/known.tsv`.
+    loop read one bit past the end of the range, which two-state simulation
+    reads as 0. It is not equivalent once that bit is left free, as
+    synthesis may leave it, so only a four-state or gate-level run could
+    kill it. It is listed in `dv/mutants/known.tsv` as well.
 14. The top-level cases of section 3.7 of the test plan are not written:
     CABAC I_PCM at QP 0 and the two CBR cases of scene changes (these two run
     on the model in `make test-model-rate`; the design runs CBR on the pan in
@@ -337,13 +335,15 @@ Each line gives an open point and its reason.
 18. Deliberate test bugs M71, M78 and M81 of `dv/mutants/table.tsv` survive
     `make test-intra`, `make test-tq` and `make test-md`. M71 adds a loop
     pass that writes past the source block of the intra 4x4 search, and M78
-    writes a fifth left mode that does not exist. Simulation drops both
-    writes, so both look equivalent. M81 keeps the cost pipeline of mode
-    decision from clearing on an abort, which no test shows, because the
-    pipeline empties itself within five cycles and the testbench starts no
-    macroblock that soon after an abort. No equivalence proof has been run
-    for any of them and both waivers are used. They are listed in
-    `dv/mutants/known.tsv`.
+    writes a fifth left mode that does not exist. Both writes are dropped,
+    so both look equivalent, but no proof has been run. M81 keeps the cost
+    pipeline of mode decision from clearing on an abort. The early-abort case
+    of `make test-md` starts the next macroblock 12 cycles after the abort,
+    the earliest the control allows, and M81 survives it (the same case
+    kills it at a gap of two cycles). The proof `ctrl_abort` of `make formal`
+    covers the 11 quiet cycles after an abort, but no miter of the mode
+    decision unit under that gap has been run. All three are listed in
+    `dv/mutants/known.tsv`, and both waivers are used.
 19. `rtl/tq/pav_tq.sv` holds about 680 lines of logic since the intra 4x4
     loop was added, past the 600-line split of the house style. Its sequencer
     has not been split out yet.
