@@ -75,9 +75,10 @@ router, the simulator and the equivalence checker are kept in `tools/`.
 
 The top-level tests of `make test` are `test-top` (registers, queues,
 interrupt, resets and races), `test-top-encode` (short encodes against the
-model at the default and the 64-bit bus build), `test-top-streams` (the
-sequence, corner, robustness and intra 4x4 cases of `doc/test_plan.rst`, the
-corner and robustness cases at a second seed),
+model at the default and the 64-bit bus build, with two short CABAC
+sequences), `test-top-streams` (the sequence, corner, robustness, intra 4x4
+and CABAC cases of `doc/test_plan.rst`, the corner and robustness cases at a
+second seed),
 `test-top-cases-model` (the same cases on the model alone), `test-top-rate`
 (CBR and column refresh against the model, with the CPB and one-second window
 checks) and `test-top-measure` (the figures of the requirements). Their sequences are
@@ -136,6 +137,8 @@ SAD that passed. The corner and robustness cases run at seeds 1 and 2, which
 differ in memory latency and back-pressure, initial state and the timing of
 register accesses and polls. `make test-top-seeds` runs any case at further
 seeds.
+The CABAC cases (the group `cabac` of `make test-top-streams`, two cases of
+`make test-top-encode` and two measurements) pass on the design.
 
 Intra 4x4 macroblocks (I_NxN) are coded in I and P pictures. The intra
 search chooses the sixteen modes and `J_I4` in S2, mode decision weighs
@@ -164,14 +167,14 @@ The following table gives the state of each part.
 | Intra search | 16x16, chroma and 4x4 modes | `make test-intra` |
 | Mode decision | built, with the forced-intra and forced-skip inputs | `make test-md` |
 | Motion compensation | built | `make test-mc` |
-| Transform, quantization, reconstruction | built with the CAVLC length, the I_PCM re-coding and the intra 4x4 loop | `make test-tq` |
+| Transform, quantization, reconstruction | built with the CAVLC length, the CABAC bound, the I_PCM re-coding and the intra 4x4 loop | `make test-tq` |
 | Deblocking and reconstruction writer | built | `make test-dbk` |
-| Entropy coder (CAVLC), headers, ring writer | built | `make test-ec` |
-| CABAC arithmetic coder and context store | built, not yet instantiated by the entropy coder | `make test-ec-cabac` |
-| CABAC binarizer | built, not yet instantiated in the entropy coder | `make test-ec-cabac-bin` |
+| Entropy coder (CAVLC and CABAC), headers, ring writer | built, CABAC bit counts for rate control open (known issue 17) | `make test-ec` |
+| CABAC arithmetic coder and context store | built, in the entropy coder | `make test-ec-cabac` |
+| CABAC binarizer | built, in the entropy coder | `make test-ec-cabac-bin` |
 | Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh; without the forced modes of the frame bit limit | `make test-rc`, `make test-top-rate` |
 | Whole encoder, I and P pictures, CAVLC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
-| CABAC slice data in the entropy coder, forced modes of rate control | specified, not built | none |
+| Forced modes of rate control | specified, not built | none |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac`, `make test-model-rate` |
 
 ## Measured results
@@ -187,6 +190,7 @@ per unit in `tools/README.rst`.
 |---|---|---|---|
 | Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 361.3 cycles (missed) | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
+| Entropy stage under CABAC, P frames of 640x360 at 60-cycle latency | 360 cycles per macroblock | 45.2 cycles from start to done (all stages 361.2) | `make test-top-measure` |
 | Search, intra and transform enables on a static scene | 20% of cycles each | integer search 22.8%, fractional search 0.0%, intra search 0.8%, transform 46.4% (two missed) | `make test-top-measure` |
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 302 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
@@ -198,7 +202,7 @@ per unit in `tools/README.rst`.
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (transform with intra 4x4) and 0.03 ns (integer search), 0.09 ns for mode decision and 0.10 ns for the intra search after intra 4x4, the other units not repeated on the merged tree. The CABAC coder on its own meets it with 0.24 ns, rate control with 0.20 ns | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec-cabac`, `make synth-rc` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision) and 0.04 ns (integer search, and the transform with intra 4x4 and the CABAC bound), 0.10 ns for the intra search after intra 4x4, 0.24 ns for the entropy coder with both CABAC modules, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -1.96% worst (CAVLC), -2.87% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
@@ -278,9 +282,11 @@ Each line gives an open point and its reason.
    motion compensation unit tests do not run at that profile. The profile
    that `make test-ime` uses was measured with testbench readers, not with
    the real units.
-8. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
-   transform, 0.04 ns for the integer search. Rate control met it with 0.08 ns
-   and 0.20 ns in two runs of `make synth-rc` on nearly the same design.
+8. The setup margins at 96 MHz are small: 0.01 ns for mode decision, 0.04
+   ns for the integer search and the transform (0.02 to 0.18 ns in the runs
+   of `make synth-tq` as its CABAC length bound changed). Rate control met
+   it with 0.08 ns and 0.20 ns in two runs of `make synth-rc` on nearly the
+   same design.
 9. The synthesis warning check of `make synth` waives a read past the end of
    an array in the transform and constant register bits in several units,
    listed in `tools/synth_waivers.tsv`. Those of the transform are listed as
@@ -314,24 +320,30 @@ Each line gives an open point and its reason.
     loop read one bit past the end of the range, which two-state simulation
     reads as 0. It is not equivalent once that bit is left free, as
     synthesis may leave it, so only a four-state or gate-level run could
-    kill it. It is listed in `dv/mutants/known.tsv` as well.
-14. The top-level cases of section 3.7 of the test plan are not written:
-    CABAC I_PCM at QP 0 and the two CBR cases of scene changes (these two run
-    on the model in `make test-model-rate`; the design runs CBR on the pan in
-    `make test-top-rate`). The sequence, intra 4x4 and rate groups run at
-    seed 1 only.
+    kill it. It is listed in `dv/mutants/known.tsv` as well. M95 survives
+    `make test-ec`: it sets the value of the zero-length raw element that
+    flushes the packer at the CABAC slice end, and a raw element leaves only
+    as many bytes as its length, so it looks equivalent by reading. No proof
+    has been run, and it is listed in `dv/mutants/known.tsv`.
+14. The top-level cases of section 3.8 of the test plan are not written:
+    the two CBR cases of scene changes (they run on the model in `make
+    test-model-rate`; the design runs CBR on the pan in `make test-top-rate`).
+    The sequence, intra 4x4, CABAC and rate groups run at seed 1 only.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
-17. The CABAC coder forwards an ELEM_MB_END mark once every bit written
-    before it (clause 9.3.4.2 PutBit order) has left, so a bit count taken at
-    the mark counts written bits. `bits(k)` of `doc/encoder.rst` section 9.2
-    counts renormalization shifts instead. The two differ by the outstanding
-    bits, by the first bit of each engine start, which is never written, and
-    by the three bits that end a flush. The entropy coder must derive
-    `bits(k)` another way before rate control other than fixed QP runs under
-    CABAC. CBR and VBR run at the top level under CAVLC only.
+17. Under CABAC the bit count that the entropy coder reports to rate control
+    is not `bits(k)` of `doc/encoder.rst` section 9.2. The coder forwards an
+    ELEM_MB_END mark once every bit written before it has left, so the count
+    taken at the mark is of written bits, while `bits(k)` counts
+    renormalization shifts. The two differ by the outstanding bits, by the
+    first bit of each engine start, which is never written, and by the three
+    bits that end a flush. `make test-ec` compares every count with the
+    model's and reports the differing CABAC counts as KNOWN (180 counts in
+    each of its two runs). The coder must report the bits it has counted
+    but not written at each mark before CBR or VBR runs under CABAC. CBR and
+    VBR run at the top level under CAVLC only.
 18. Deliberate test bugs M71, M78 and M81 of `dv/mutants/table.tsv` survive
     `make test-intra`, `make test-tq` and `make test-md`. M71 adds a loop
     pass that writes past the source block of the intra 4x4 search, and M78
