@@ -327,25 +327,22 @@ Each line gives an open point and its reason.
     on an earlier tree and has not been repeated on the merged one. The two AXI read routing
     proofs are bounded (depths 18 and 10), because the solver time grows
     steeply with depth.
-13. Deliberate test bugs M35 and M37 of `dv/mutants/table.tsv` survive
-    `make test-fme`. Each looks equivalent by reading (M35 takes the smaller
-    of two equal vector components by `<=` instead of `<`, M37 lets the
-    candidate row selection match a row that is only reached while no row is
-    selected), but no equivalence proof has been run and both waivers are
-    used. They are listed in `dv/mutants/known.tsv`. M30 is proved
-    equivalent (`make prove-m30`), and so is M47 (`make prove-m47`). M50
+13. Deliberate test bugs M30, M35, M47, M83 and M89 of
+    `dv/mutants/table.tsv` survive their unit tests and are proved
+    equivalent to the design (`make prove-m30`, `prove-m35`, `prove-m47`,
+    `prove-m83`, `prove-m89`, listed in `dv/mutants/proofs.tsv`). M37
+    survives `make test-fme` and looks equivalent by reading, but its proof
+    (`make prove-m37`, PDR on the candidate selection) had not closed when
+    this list was written, so it stays in `dv/mutants/known.tsv`. M50
     survives `make test-ec-cabac`: it makes the CABAC coder's leading-zero
-    loop read one bit past the end of the range, which Verilator reads as
-    0, so only a four-state run could show it. It is listed in
-    `dv/mutants/known.tsv` as well. M83 and M89 survive `make test-rc`. Each
-    sends a value through a branch that assigns the same value (a QP equal to
-    QP_MAX, a shortfall of 0), so both look equivalent by reading, but no
-    proof has been run. They are listed in `dv/mutants/known.tsv`. M95
-    survives `make test-ec`: it sets the value of the zero-length raw
-    element that flushes the packer at the CABAC slice end, and a raw
-    element leaves only as many bytes as its length, so it looks equivalent
-    by reading. No proof has been run, and it is listed in
-    `dv/mutants/known.tsv`.
+    loop read one bit past the end of the range, which two-state simulation
+    reads as 0. It is not equivalent once that bit is left free, as
+    synthesis may leave it, so only a four-state or gate-level run could
+    kill it. It is listed in `dv/mutants/known.tsv` as well. M95 survives
+    `make test-ec`: it sets the value of the zero-length raw element that
+    flushes the packer at the CABAC slice end, and a raw element leaves only
+    as many bytes as its length, so it looks equivalent by reading. No proof
+    has been run, and it is listed in `dv/mutants/known.tsv`.
 14. The sequence, intra 4x4, CABAC and rate groups of the top level run at
     seed 1 only.
 15. Place and route, equivalence checks of netlists and netlist simulation
@@ -363,18 +360,21 @@ Each line gives an open point and its reason.
     each of its two runs). The coder must report the bits it has counted
     but not written at each mark before CBR or VBR runs under CABAC. CBR and
     VBR run at the top level under CAVLC only.
-18. Deliberate test bugs M71, M78, M81 and M102 of `dv/mutants/table.tsv`
-    survive their tests (`make test-intra` for M71, `make test-md` for M81,
-    `make test-tq` for the others). M71 adds a loop pass that writes past the
-    source block of the intra 4x4 search, M78 writes a fifth left mode that
-    does not exist, and M102 writes a seventeenth product in the transform's
-    quantizer. Simulation drops these writes, so they look equivalent. M81
-    keeps the cost pipeline of mode decision from clearing on an abort, which
-    no test shows, because the pipeline empties itself within five cycles and
-    the testbench starts no macroblock that soon after an abort. No
-    equivalence proof has been completed for any of them (one for M102 did
-    not finish within ten minutes) and both waivers are used. They are
-    listed in `dv/mutants/known.tsv`.
+18. Deliberate test bugs M71, M78 and M81 of `dv/mutants/table.tsv` survive
+    `make test-intra`, `make test-tq` and `make test-md`. M71 adds a loop
+    pass that writes past the source block of the intra 4x4 search, and M78
+    writes a fifth left mode that does not exist. Both writes are dropped,
+    so both look equivalent, but no proof has been run. M81 keeps the cost
+    pipeline of mode decision from clearing on an abort. The early-abort case
+    of `make test-md` starts the next macroblock 12 cycles after the abort,
+    the earliest the control allows, and M81 survives it (the same case
+    kills it at a gap of two cycles). The proof `ctrl_abort` of `make formal`
+    covers the 11 quiet cycles after an abort, but no miter of the mode
+    decision unit under that gap has been run. All three are listed in
+    `dv/mutants/known.tsv`, and both waivers are used.
+    M102 of `make test-tq` writes a seventeenth product in the
+    transform's quantizer, which simulation drops. A proof for it did not
+    finish within ten minutes, and it is listed in `dv/mutants/known.tsv`.
 19. The cover points of the intra 4x4 search checker (`pav_intra4_chk`) were
     not collected, because `make coverage` has not been run since the merge.
     The transform has no cover points for its intra 4x4 loop, and
