@@ -191,6 +191,7 @@ class SliceData {
     }
     engine_.init_contexts(setup_.slice_qp, setup_.init_type);
     engine_.start();
+    qp_ = setup_.slice_qp;
 
     const size_t count = state_.size();
     for (size_t mb = 0; mb < count; ++mb) {
@@ -595,6 +596,7 @@ class SliceData {
       }
     }
     current.qp_delta = mapped % 2 != 0 ? (mapped + 1) / 2 : -(mapped / 2);
+    qp_              = (qp_ + current.qp_delta + 52) % 52;
 
     if (current.intra16) current.luma_dc_coded = block(kLumaDc, luma_dc_increment());
     for (int block8 = 0; block8 < 4; ++block8) {
@@ -742,12 +744,14 @@ class SliceData {
     picture_.largest_level = std::max(picture_.largest_level, level);
     ParsedMacroblock& parsed = picture_.macroblocks[current_];
     parsed.longest_suffix    = std::max(parsed.longest_suffix, suffix_bins);
+    parsed.largest_level     = std::max(parsed.largest_level, static_cast<int>(level));
   }
 
   void finish(ParsedType type) {
     MbState&          current = here();
     ParsedMacroblock& parsed  = picture_.macroblocks[current_];
     parsed.type               = type;
+    parsed.qp                 = qp_;
     if (current.intra) {
       for (int block = 0; block < 16; ++block) {
         current.mv_x[block] = 0;
@@ -766,6 +770,7 @@ class SliceData {
   ParsedPicture&         picture_;
   std::vector<MbState>   state_;
   size_t                 current_ = 0;
+  int                    qp_      = 0;  // QP_Y, equation 7-37
 };
 
 }  // namespace
