@@ -215,6 +215,7 @@ module pav_intra_tb
   longint src_last_due;
   int     current_reads;
   int     left_reads;
+  int     abort_reads_dropped;
 
   initial begin
     src_bus.req_ready  = 1'b0;
@@ -228,7 +229,11 @@ module pav_intra_tb
     answer = 1'b0;
     data   = '0;
 
-    if (src_bus.req_valid && src_bus.req_ready) begin
+    // The window cache drops every source read in flight at an abort
+    if (frame_bus.abort) begin
+      src_queue.delete();
+      src_last_due = cycle;
+    end else if (src_bus.req_valid && src_bus.req_ready) begin
       read_t request;
       int    left_index;
       left_index = current_mb - 1;
@@ -251,7 +256,7 @@ module pav_intra_tb
       src_queue.push_back(request);
     end
 
-    if (src_queue.size() != 0 && src_queue[0].due <= cycle) begin
+    if (!frame_bus.abort && src_queue.size() != 0 && src_queue[0].due <= cycle) begin
       read_t head;
       head = src_queue.pop_front();
       for (int x = 0; x < ROW_BYTES; x++) data[8*x+:8] = source[head.mb][head.row][x];
@@ -776,7 +781,7 @@ module pav_intra_tb
 
   // Abort in the middle of a macroblock: no done, back to idle, nothing left over
   task automatic run_abort(input int width, input int height, input int stop_after,
-                           input int delay_max);
+                           input int delay_max, input bit source_in_flight);
     longint started;
     int     delay;
     width_mbs  = width;
@@ -800,6 +805,19 @@ module pav_intra_tb
         stage_bus.start <= 1'b0;
         delay = $urandom_range(0, delay_max);
         repeat (delay) @(posedge clk);
+
+        // Hold the abort until a source read is waiting for its answer
+        if (source_in_flight) begin
+          started = cycle;
+          while (src_queue.size() == 0) begin
+            @(posedge clk);
+            if (cycle - started > longint'(MB_TIMEOUT)) begin
+              $display("FAIL intra watchdog: no source read in flight");
+              $fatal(1);
+            end
+          end
+          abort_reads_dropped += src_queue.size();
+        end
         if (delay > 0 && !stage_bus.busy) begin
           $display("FAIL intra: macroblock %0d finished before the abort", index);
           errors++;
@@ -841,6 +859,7 @@ module pav_intra_tb
     foreach (mode_hits[k]) mode_hits[k] = 0;
     foreach (chroma_hits[k]) chroma_hits[k] = 0;
     src_last_due  = 0;
+    abort_reads_dropped = 0;
     line_last_due = 0;
     mode_last_due = 0;
     foreach (intra4_hits[k]) intra4_hits[k] = 0;
@@ -884,13 +903,25 @@ module pav_intra_tb
     run_picture(1, 3, FRAME_P, 40);
     run_picture(2, 2, FRAME_I, 50);
     run_picture(2, 3, FRAME_P, 30);
-    run_abort(4, 3, 6, 110);
+    run_abort(4, 3, 6, 110, 1'b0);
     run_picture(5, 4, FRAME_P, 50);
     run_picture(6, 5, FRAME_IDR, 0);
     stall_percent = 60;
     latency_max   = 20;
     run_picture(3, 2, FRAME_P, 20);
-    run_abort(3, 2, 0, 40);
+    run_abort(3, 2, 0, 40, 1'b0);
+
+    // Abort with source reads in flight, which the window cache drops
+    stall_percent = 0;
+    latency_max   = 20;
+    run_abort(3, 2, 0, 4, 1'b1);
+    stall_percent = 30;
+    latency_max   = 12;
+    run_abort(4, 3, 5, 30, 1'b1);
+    if (abort_reads_dropped == 0) begin
+      $display("FAIL intra: no abort with a source read in flight");
+      errors++;
+    end
     stall_percent = 0;
     latency_max   = 1;
     run_reset(FRAME_IDR);
@@ -912,6 +943,7 @@ module pav_intra_tb
     $display(
         "intra: %0d searched, %0d skipped, worst %0d cycles with ideal ports, %0d at 1 to 2 cycles and 10%% stalls, %0d with heavy stalls",
         searched_count, skipped_count, budget_max, budget_ports, max_cycles);
+    $display("intra: %0d source reads dropped at aborts", abort_reads_dropped);
     $display("intra: 16x16 modes %0d %0d %0d %0d, chroma modes %0d %0d %0d %0d, gate on %0d cycles",
              mode_hits[0], mode_hits[1], mode_hits[2], mode_hits[3], chroma_hits[0],
              chroma_hits[1], chroma_hits[2], chroma_hits[3], enabled_cycles);

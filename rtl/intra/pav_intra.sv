@@ -109,8 +109,10 @@ module pav_intra
   assign src.req_row   = issue_row;
   assign src_handshake = src.req_valid && src.req_ready;
 
+  // The window cache drops every source read in flight at an abort, so the
+  // count restarts from zero there instead of waiting for answers
   always_ff @(posedge clk_unit) begin
-    if (!rst_n) begin
+    if (!rst_n || frame.abort) begin
       source_outstanding <= '0;
     end else begin
       source_outstanding <= source_outstanding + OUTSTANDING_W'(src_handshake) -
@@ -479,7 +481,7 @@ module pav_intra
       pred_start   <= 1'b0;
       score_clear  <= 1'b0;
 
-      // Reads in flight are always answered, also after an abort
+      // Line and mode reads in flight are always answered, also after an abort
       if (src_handshake) begin
         issue_row <= (issue_row == LAST_ROW) ? '0 : issue_row + 1'b1;
         if (issue_row == LAST_ROW) begin

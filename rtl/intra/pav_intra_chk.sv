@@ -45,6 +45,11 @@ module pav_intra_chk
 
   localparam int READS_MAX = 2 * MB_ROWS;
 
+  // Source reads are dropped at an abort, but up to two line reads and a mode
+  // read are still answered, each within the longest latency of the unit
+  // testbench's ports
+  localparam int ABORT_IDLE_CYCLES = 96;
+
   logic [SRC_SLOT_W-1:0] left_slot;
 
   assign left_slot = mb_slot - 1'b1;
@@ -68,6 +73,8 @@ module pav_intra_chk
   assert property (start && idle && early_skip && !abort |=> done);
   a_gate_open :
   assert property (!idle |-> clock_enable);
+  a_abort_idle :
+  assert property (abort |-> ##[0:ABORT_IDLE_CYCLES] idle);
 
   // ---------------------------------------------------------------------------
   // Read ports: held until taken, answered only when owed, quiet when idle
