@@ -23,12 +23,12 @@ package pav_win_profile_pkg;
   // draws its port latencies from these, and the window cache testbench fails
   // when it measures more.
   localparam int PROFILE_LATENCY[PROFILE_PORTS][4] = '{
-      '{7, 7, 13, 23},
+      '{7, 7, 13, 24},
       '{7, 10, 12, 14},
       '{2, 2, 2, 2}
   };
 
   // Refused request cycles in percent
-  localparam int PROFILE_REFUSED[PROFILE_PORTS] = '{36, 47, 28};
+  localparam int PROFILE_REFUSED[PROFILE_PORTS] = '{40, 50, 27};
 
 endpackage

@@ -481,32 +481,11 @@ module pav_wcache
   // Banks
   // ---------------------------------------------------------------------------
 
-  // The banks grant in the order of their port index, and the ports reach
-  // them in the order IME, MC, FME. The integer search has the shortest stage
-  // budget and the most reads per macroblock, while MC and FME take the
-  // stalls within theirs.
-  localparam int GRANT_ORDER[WIN_PORTS] = '{2, 0, 1};
-
-  logic [WIN_PORTS-1:0]                             rank_request;
-  logic [WIN_PORTS-1:0]                             rank_chroma;
-  logic [WIN_PORTS-1:0][BANKS-1:0]                  rank_need;
-  logic [WIN_PORTS-1:0][BANKS-1:0][LUMA_ADDR_W-1:0] rank_addr;
-  logic [WIN_PORTS-1:0]                             rank_grant;
-  logic [WIN_PORTS-1:0][BANKS-1:0][     SLOT_W-1:0] rank_rdata;
-
-  for (genvar rank = 0; rank < WIN_PORTS; rank++) begin : g_rank
-    assign rank_request[rank]            = port_request[GRANT_ORDER[rank]];
-    assign rank_chroma[rank]             = port_chroma[GRANT_ORDER[rank]];
-    assign rank_need[rank]               = port_need[GRANT_ORDER[rank]];
-    assign rank_addr[rank]               = port_addr[GRANT_ORDER[rank]];
-    assign port_grant[GRANT_ORDER[rank]] = rank_grant[rank];
-    assign port_rdata[GRANT_ORDER[rank]] = rank_rdata[rank];
-  end
-
   pav_wcache_banks #(
       .SEARCH_RANGE_X(SEARCH_RANGE_X)
   ) u_banks (
       .clk          (clk_gated),
+      .rst_n        (rst_n),
       .luma_write   (fill_luma_write),
       .luma_bank    (fill_luma_bank),
       .luma_banks   (fill_luma_banks),
@@ -523,12 +502,12 @@ module pav_wcache
       .dec_bank     (fill_dec_bank),
       .dec_addr     (fill_dec_addr),
       .dec_data     (fill_dec_data),
-      .port_request (rank_request),
-      .port_chroma  (rank_chroma),
-      .port_need    (rank_need),
-      .port_addr    (rank_addr),
-      .port_grant   (rank_grant),
-      .port_rdata   (rank_rdata),
+      .port_request (port_request),
+      .port_chroma  (port_chroma),
+      .port_need    (port_need),
+      .port_addr    (port_addr),
+      .port_grant   (port_grant),
+      .port_rdata   (port_rdata),
       .dec_request  (dec_request),
       .dec_need     (dec_need),
       .dec_read_addr(dec_read_addr),

@@ -1,6 +1,6 @@
 // -----------------------------------------------------------------------------
 // pav_wcache_banks.sv
-// Window ring banks with fixed-priority arbitration
+// Window ring banks and their read arbitration
 // -----------------------------------------------------------------------------
 
 module pav_wcache_banks
@@ -18,6 +18,7 @@ module pav_wcache_banks
     localparam int PORTS          = 3
 ) (
     input  logic                                                      clk,
+    input  logic                                                      rst_n,
     // Fill writes
     input  logic                                                      luma_write,
     input  logic [       BANK_W-1:0]                                  luma_bank,
@@ -35,7 +36,7 @@ module pav_wcache_banks
     input  logic [       BANK_W-1:0]                                  dec_bank,
     input  logic [   DEC_ADDR_W-1:0]                                  dec_addr,
     input  logic [   DEC_SLOT_W-1:0]                                  dec_data,
-    // Window ports in priority order
+    // Window ports: MC, FME, IME
     input  logic [        PORTS-1:0]                                  port_request,
     input  logic [        PORTS-1:0]                                  port_chroma,
     input  logic [        PORTS-1:0][     BANKS-1:0]                  port_need,
@@ -57,8 +58,6 @@ module pav_wcache_banks
   logic [BANKS-1:0] luma_fill;
   logic [BANKS-1:0] chroma_fill;
   logic [BANKS-1:0] dec_fill;
-  logic [BANKS-1:0] luma_taken  [PORTS+1];
-  logic [BANKS-1:0] chroma_taken[PORTS+1];
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_fill
     assign luma_fill[bank]   = luma_write && (luma_bank == BANK_W'($unsigned(bank)));
@@ -66,21 +65,81 @@ module pav_wcache_banks
     assign dec_fill[bank]    = dec_write && (dec_bank == BANK_W'($unsigned(bank)));
   end
 
-  // A port is granted only when every bank it needs is free. The fill banks
-  // come one-hot from registers, equal to the decoded ones.
-  always_comb begin
-    luma_taken[0]   = luma_banks;
-    chroma_taken[0] = chroma_banks;
-    for (int port = 0; port < PORTS; port++) begin
-      logic [BANKS-1:0] taken;
-      taken = port_chroma[port] ? chroma_taken[port] : luma_taken[port];
-      port_grant[port] = port_request[port] && ((port_need[port] & taken) == '0);
-      luma_taken[port+1] = luma_taken[port];
-      chroma_taken[port+1] = chroma_taken[port];
-      if (port_grant[port]) begin
-        if (port_chroma[port]) chroma_taken[port+1] = chroma_taken[port] | port_need[port];
-        else luma_taken[port+1] = luma_taken[port] | port_need[port];
-      end
+  // The integer search is granted first. Motion compensation and the
+  // fractional search take turns after it, and the one granted in first place
+  // goes second the next time. Each of the two is checked in both places at
+  // once and the turn register picks the result, so the turn stays off the
+  // grant chain. A port is granted only when every bank it needs is free, and
+  // the fill banks come one-hot from registers.
+  localparam int MC = 0;
+  localparam int FME = 1;
+  localparam int IME = 2;
+
+  logic             fme_first;
+  logic [BANKS-1:0] ime_luma_taken;
+  logic [BANKS-1:0] ime_chroma_taken;
+  logic [BANKS-1:0] mc_luma_taken;
+  logic [BANKS-1:0] mc_chroma_taken;
+  logic [BANKS-1:0] fme_luma_taken;
+  logic [BANKS-1:0] fme_chroma_taken;
+  logic             ime_grant;
+  logic             mc_grant_second;
+  logic             mc_grant_third;
+  logic             fme_grant_second;
+  logic             fme_grant_third;
+
+  function automatic logic grant_of(input logic request, input logic chroma,
+                                     input logic [BANKS-1:0] need,
+                                     input logic [BANKS-1:0] luma_busy,
+                                     input logic [BANKS-1:0] chroma_busy);
+    logic [BANKS-1:0] busy;
+    busy = chroma ? chroma_busy : luma_busy;
+    return request && ((need & busy) == '0);
+  endfunction
+
+  // Integer search
+  assign ime_grant = grant_of(
+      port_request[IME], port_chroma[IME], port_need[IME], luma_banks, chroma_banks
+  );
+  assign ime_luma_taken = luma_banks | ((ime_grant && !port_chroma[IME]) ? port_need[IME] : '0);
+  assign ime_chroma_taken = chroma_banks | ((ime_grant && port_chroma[IME]) ? port_need[IME] : '0);
+
+  // Second place
+  assign mc_grant_second = grant_of(
+      port_request[MC], port_chroma[MC], port_need[MC], ime_luma_taken, ime_chroma_taken
+  );
+  assign fme_grant_second = grant_of(
+      port_request[FME], port_chroma[FME], port_need[FME], ime_luma_taken, ime_chroma_taken
+  );
+
+  // Third place, behind the other one in second place
+  assign mc_luma_taken = ime_luma_taken |
+      ((mc_grant_second && !port_chroma[MC]) ? port_need[MC] : '0);
+  assign mc_chroma_taken = ime_chroma_taken |
+      ((mc_grant_second && port_chroma[MC]) ? port_need[MC] : '0);
+  assign fme_luma_taken = ime_luma_taken |
+      ((fme_grant_second && !port_chroma[FME]) ? port_need[FME] : '0);
+  assign fme_chroma_taken = ime_chroma_taken |
+      ((fme_grant_second && port_chroma[FME]) ? port_need[FME] : '0);
+  assign fme_grant_third = grant_of(
+      port_request[FME], port_chroma[FME], port_need[FME], mc_luma_taken, mc_chroma_taken
+  );
+  assign mc_grant_third = grant_of(
+      port_request[MC], port_chroma[MC], port_need[MC], fme_luma_taken, fme_chroma_taken
+  );
+
+  assign port_grant[IME] = ime_grant;
+  assign port_grant[MC]  = fme_first ? mc_grant_third : mc_grant_second;
+  assign port_grant[FME] = fme_first ? fme_grant_second : fme_grant_third;
+
+  // Turn
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fme_first <= 1'b0;
+    end else if (fme_first && fme_grant_second) begin
+      fme_first <= 1'b0;
+    end else if (!fme_first && mc_grant_second) begin
+      fme_first <= 1'b1;
     end
   end
 
@@ -100,7 +159,7 @@ module pav_wcache_banks
     logic                     chroma_read;
     logic [CHROMA_ADDR_W-1:0] chroma_read_addr;
 
-    // Highest-priority granted reader of this bank
+    // Granted reader of this bank, at most one per plane
     always_comb begin
       luma_read        = 1'b0;
       luma_read_addr   = '0;

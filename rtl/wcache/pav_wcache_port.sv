@@ -349,15 +349,21 @@ module pav_wcache_port
   map_t      map_located;
   map_t      map_first;
   map_t      map_second;
+  map_t      check_located;
+  map_t      check_first;
+  map_t      check_second;
   logic      map_fresh;
+  logic      request_ok;
+  logic      request_chroma;
+  logic [BANKS-1:0] request_need;
   logic      final_issue;
   logic      located_load;
   logic      mapped_load;
   logic      next_pass;
 
-  assign bank_request = mapped_valid && map_q.ok;
-  assign bank_chroma  = mapped.chroma;
-  assign bank_need    = map_q.need;
+  assign bank_request = mapped_valid && request_ok;
+  assign bank_chroma  = request_chroma;
+  assign bank_need    = request_need;
   assign bank_addr    = map_q.addr;
   assign issue        = bank_request && bank_grant;
   assign issue_slots  = map_q.slots;
@@ -373,16 +379,32 @@ module pav_wcache_port
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      taken_valid   <= 1'b0;
-      skid_valid    <= 1'b0;
-      clamped_valid <= 1'b0;
-      located_valid <= 1'b0;
-      located_new   <= 1'b0;
-      mapped_valid  <= 1'b0;
-      mapped_pass   <= 1'b0;
-      map_fresh     <= 1'b0;
+      taken_valid    <= 1'b0;
+      skid_valid     <= 1'b0;
+      clamped_valid  <= 1'b0;
+      located_valid  <= 1'b0;
+      located_new    <= 1'b0;
+      mapped_valid   <= 1'b0;
+      mapped_pass    <= 1'b0;
+      map_fresh      <= 1'b0;
+      request_ok     <= 1'b0;
+      request_chroma <= 1'b0;
+      request_need   <= '0;
     end else begin
       map_fresh <= mapped_load;
+      if (mapped_load) begin
+        request_chroma <= located.chroma;
+      end
+      if (mapped_load) begin
+        request_ok   <= check_located.ok;
+        request_need <= check_located.need;
+      end else if (next_pass) begin
+        request_ok   <= check_second.ok;
+        request_need <= check_second.need;
+      end else begin
+        request_ok   <= check_first.ok;
+        request_need <= check_first.need;
+      end
       if (taken_free) begin
         taken_valid <= skid_valid || accept;
         skid_valid  <= 1'b0;
@@ -421,6 +443,13 @@ module pav_wcache_port
   // of a shared map operator.
   assign map_q = map_fresh ? map_located : (mapped_pass ? map_second : map_first);
 
+  // The bank check of the pick and the plane of the request are registered
+  // on their own as well, so the grant chain starts at registers of small
+  // load and not behind the pick. The plane register is reset, so synthesis
+  // does not merge it with the plane bit of the mapped request.
+  assign check_located = check(located, located_place, 1'b0);
+  assign check_first   = check(mapped, mapped_place, 1'b0);
+
   always_ff @(posedge clk) begin
     if (taken_free && skid_valid) begin
       taken_chroma <= skid_chroma;
@@ -450,17 +479,20 @@ module pav_wcache_port
     end else begin
       mapped_place <= locate(mapped);
     end
-    map_located <= check(located, located_place, 1'b0);
-    map_first   <= check(mapped, mapped_place, 1'b0);
+    map_located <= check_located;
+    map_first   <= check_first;
   end
 
   // Only the decimated port reads in two passes
   if (DEC) begin : g_second
+    assign check_second = check(mapped, mapped_place, 1'b1);
+
     always_ff @(posedge clk) begin
-      map_second <= check(mapped, mapped_place, 1'b1);
+      map_second <= check_second;
     end
   end else begin : g_one_pass
-    assign map_second = '0;
+    assign check_second = '0;
+    assign map_second   = '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -552,9 +584,10 @@ module pav_wcache_port
     end
   end
 
-  // Only part of the frame geometry and the tail is needed here
+  // Only part of the frame geometry and the tail is needed here. The bank
+  // fields of the picks are read from their own registers.
   logic unused;
-  assign unused = ^{geom, tail.row, y_clamped, span_end};
+  assign unused = ^{geom, tail.row, y_clamped, span_end, map_q.ok, map_q.need, check_second};
 
   // Idle while in reset, also before its first clock edge
   assign resp_valid = response_valid && rst_n;
