@@ -185,10 +185,10 @@ per unit in `tools/README.rst`.
 
 | Measure | Target | Result | Make target |
 |---|---|---|---|
-| Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 361.3 cycles (missed) | `make test-top-measure` |
+| Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 338.9 cycles | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
-| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 22.8%, fractional search 0.0%, intra search 0.8%, transform 46.4% (two missed) | `make test-top-measure` |
-| Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 302 at the window cache profile under bank contention | `make test-ime` |
+| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 18.6%, fractional search 0.0%, intra search 0.8%, transform 46.5% (one missed) | `make test-top-measure` |
+| Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 318 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
 | Intra search with intra 4x4, S2 | 340 cycles | 306 cycles at 1-cycle ports, 310 at 1 to 2 cycles with 10% stalls, 385 with up to 92% stalls | `make test-intra` |
 | Transform and reconstruction, S3 | 340 cycles | 295 (intra 4x4, also with I_PCM re-coding), 214 (intra 16x16), 170 (inter), at QP 0 to 3 | `make test-tq` |
@@ -197,7 +197,7 @@ per unit in `tools/README.rst`.
 | CABAC coder rate without output stalls | one bin per cycle | 20,000 bins in 20,000 cycles | `make test-ec-cabac` |
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
-| Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 23 at the 99th percentile (default build) | `make test-wcache` |
+| Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 19 at the 99th percentile (default build) | `make test-wcache` |
 | Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (transform with intra 4x4) and 0.03 ns (integer search), 0.09 ns for mode decision and 0.10 ns for the intra search after intra 4x4, the other units not repeated on the merged tree. The CABAC coder on its own meets it with 0.24 ns, rate control with 0.20 ns | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec-cabac`, `make synth-rc` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
@@ -209,31 +209,21 @@ per unit in `tools/README.rst`.
 
 Each line gives an open point and its reason.
 
-1. Cycles per macroblock miss the target (`measure_cycles_per_macroblock`,
-   listed in `dv/top/known_failures.tsv`). The fractional search sets the
-   rate at about 366 cycles per macroblock from start to done, against 290
-   in its unit test, because its window reads wait behind the integer search
-   and motion compensation, in the order in which the window banks grant
-   them. Two other arbitrations were tried with `make test-top-measure`.
-   Granting the fractional search ahead of motion compensation gave 374.8
-   cycles, because motion compensation then holds S3 at 359 cycles. Letting
-   the two take turns after the integer search gave 346.4 cycles, with the
-   integer search profile measured again and `make test-wcache` and `make
-   test-ime` passing, but `make test-top-encode` then hangs in
-   `axi_write_error`. After the abort the intra search waits in its abort
-   state for a source read that the window cache dropped at the abort,
-   because its count of reads in flight does not restart at an abort as the
-   integer search's does. The turn-taking arbitration stays out of the tree
-   until the intra search handles that case.
-2. The clock enables of the integer search, the fractional search and the
-   transform miss the 20% target on the static scene
-   (`measure_static_enables`, listed). The search units close their gates
-   while they wait on answers and window rows, and an early-skip macroblock
-   builds no coarse cost tables and reads no window rows, but 29% of the
-   macroblocks of the five P pictures are still searched, and the search
-   work of those macroblocks keeps both gates open for more than 20% of the
-   cycles. They are not early-skipped because the intra 16x16 luma DC rule of
-   the encoder specification, section 2.1 (the Hadamard transform without
+1. The window banks grant the integer search port first, and motion
+   compensation and the fractional search take turns after it, which brings
+   the P frames of `make test-top-measure` under the cycle target. With every
+   reader at full rate (`make test-wcache`), motion compensation and
+   fractional search reads wait up to 148 and 144 cycles at the 99th
+   percentile in the three builds. The fractional search and motion
+   compensation unit tests do not run at that profile.
+2. The clock enable of the transform misses the 20% target on the static
+   scene (`measure_static_enables`, listed in `dv/top/known_failures.tsv`),
+   and the integer search meets it with little room. The search units close
+   their gates while they wait on answers and window rows, and an early-skip
+   macroblock builds no coarse cost tables and reads no window rows, but 29%
+   of the macroblocks of the five P pictures are still searched and coded.
+   They are not early-skipped because the intra 16x16 luma DC rule of the
+   encoder specification, section 2.1 (the Hadamard transform without
    division, shifted by qbits + 1), gives levels that the decoder's scaling
    of clause 8.5.10 reconstructs at twice the DC residual. The reference model
    codes the flat first macroblock of the IDR picture (180) as 232 at QP 26,
@@ -271,13 +261,9 @@ Each line gives an open point and its reason.
    that checks the CPB only). At 5 pictures per second an IDR picture of a
    period of 12 exceeds the band by 6.8% (`make test-model-ffmpeg`, case
    `cbr_128x96`, listed in `dv/model/known_failures.tsv`).
-7. The window banks grant the integer search port first, then motion
-   compensation and the fractional search. With every reader at full rate
-   (`make test-wcache`), motion compensation and fractional search reads wait
-   147 and 231 cycles at the 99th percentile. The fractional search and
-   motion compensation unit tests do not run at that profile. The profile
-   that `make test-ime` uses was measured with testbench readers, not with
-   the real units.
+7. The window cache profile that `make test-ime` uses was measured with
+   testbench readers, not with the real units, and the integer search takes
+   318 of its 320 cycles under it.
 8. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
    transform, 0.04 ns for the integer search. Rate control met it with 0.08 ns
    and 0.20 ns in two runs of `make synth-rc` on nearly the same design.
