@@ -67,6 +67,9 @@ module pav_wcache_chk
     input logic       [CHROMA_ADDR_W-1:0]            fill_chroma_addr,
     // Read ports
     input logic       [    WIN_PORTS-1:0]            port_issue,
+    input logic       [    WIN_PORTS-1:0]            port_request,
+    input logic       [    WIN_PORTS-1:0]            port_grant,
+    input logic       [    WIN_PORTS-1:0][BANKS-1:0] port_need,
     input logic       [    WIN_PORTS-1:0]            port_chroma,
     input logic       [    WIN_PORTS-1:0][SLOTS-1:0] port_issue_slots,
     input logic                                      dec_issue,
@@ -259,6 +262,42 @@ module pav_wcache_chk
       dec_issue |-> ((dec_issue_slots & ~luma_filled) == '0));
 
   // ---------------------------------------------------------------------------
+  // Bank arbitration
+  // ---------------------------------------------------------------------------
+
+  localparam int MC_PORT = 0;
+  localparam int FME_PORT = 1;
+  localparam int IME_PORT = 2;
+
+  // A bank of a plane has one user per cycle, a fill write or one read
+  for (genvar port = 0; port < WIN_PORTS; port++) begin : g_grant
+    a_grant_requested :
+    assert property (@(posedge clk) disable iff (!rst_n) port_grant[port] |-> port_request[port]);
+    a_grant_after_fill :
+    assert property (@(posedge clk) disable iff (!rst_n) port_grant[port] |->
+        ((port_need[port] & (port_chroma[port] ? fill_chroma_banks : fill_luma_banks)) == '0));
+    for (genvar other = port + 1; other < WIN_PORTS; other++) begin : g_other
+      a_grant_apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          port_grant[port] && port_grant[other] && (port_chroma[port] == port_chroma[other]) |->
+          ((port_need[port] & port_need[other]) == '0));
+    end
+  end
+
+  // The integer search is never refused for a later port
+  a_ime_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_request[IME_PORT] && !port_grant[IME_PORT] |->
+      ((port_need[IME_PORT] & (port_chroma[IME_PORT] ? fill_chroma_banks : fill_luma_banks)) !=
+       '0));
+
+  // Both orders of the two later ports are used
+  cover property (@(posedge clk) rst_n && port_request[MC_PORT] && port_request[FME_PORT] &&
+                  port_grant[MC_PORT] && !port_grant[FME_PORT]);
+  cover property (@(posedge clk) rst_n && port_request[MC_PORT] && port_request[FME_PORT] &&
+                  port_grant[FME_PORT] && !port_grant[MC_PORT]);
+
+  // ---------------------------------------------------------------------------
   // Fetch stage
   // ---------------------------------------------------------------------------
 
@@ -326,6 +365,9 @@ bind pav_wcache pav_wcache_chk #(
     .fill_chroma_banks     (fill_chroma_banks),
     .fill_chroma_addr      (fill_chroma_addr),
     .port_issue            (port_issue),
+    .port_request          (port_request),
+    .port_grant            (port_grant),
+    .port_need             (port_need),
     .port_chroma           (port_chroma),
     .port_issue_slots      (port_issue_slots),
     .dec_issue             (dec_issue),
