@@ -23,11 +23,12 @@ Target         Main cases
 ============== =================================================================
 test-lib       clock gate held open in reset, FIFO against a reference queue,
                RAM wrappers against an array
-test-model     model kernels against worked cases, CAVLC parse-back, second
-               implementation of the search and decision rules, CABAC coder
-               and bins against worked cases, CABAC slice parse-back
-test-model-    model streams decoded by ffmpeg equal the model reconstruction
-ffmpeg
+test-model     model kernels against worked cases, unit DC gain of the 4x4,
+               chroma DC and intra 16x16 luma DC paths, CAVLC parse-back,
+               second implementation of the search and decision rules, CABAC
+               coder and bins against worked cases, CABAC slice parse-back
+test-model-    model streams decoded by ffmpeg equal the model reconstruction,
+ffmpeg         reconstructions within the source bounds at QP 0 and 26
 test-axi-mem   memory model protocol checks, latency, errors, reset
 test-apb-      APB driver against a small register responder
 driver
@@ -57,14 +58,20 @@ test-md        decisions with I_NxN against I_16x16 and the inter types in I and
 test-mc        every quarter and eighth position, far-off vectors, both ranges
 test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
                level clip, CAVLC length against the model kernels with
-               neighbour counts, skip runs and prediction modes, length 0 at
-               the skip vector, I_PCM re-coding also at QP 0, the intra 4x4
-               closed loop in all nine modes at every picture edge with and
-               without top-right samples, prediction-mode syntax with final
-               neighbours, top-row modes port
+               neighbour counts, skip runs and prediction modes, CABAC length
+               bound against the model's bound (also for intra 4x4 and the
+               last macroblock of a picture), length 0 at the skip vector,
+               I_PCM re-coding under both entropy modes and at QP 0, the
+               intra 4x4 closed loop in all nine modes at every picture edge
+               with and without top-right samples, prediction-mode syntax
+               with final neighbours, top-row modes port
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
-               emulation prevention
+               emulation prevention; CABAC frames through the binarizer and
+               coder against the model's coder (I and P, QP 0 to 51, I_PCM,
+               levels past the CAVLC clip, cabac_zero_words, filler, an
+               abort, a return to CAVLC), the clock gate of the unused path
+               closed in every frame
 test-ec-cabac  CABAC coder bit for bit against the model's coder: decisions on
                random and repeated contexts, bypass runs steered into
                outstanding runs of several hundred bits, terminate bins, I_PCM
@@ -111,6 +118,75 @@ detailed scene after a static one of section 3.7 at 300 kbit/s. It checks the
 CPB of every case from the access unit sizes and reports the forced
 macroblocks and pictures. It is part of ``make test``.
 
+The kernel test of ``make test-model`` runs constant residual blocks through
+forward transform, quantization, scaling and inverse transform at QP 0 to 12:
+sixteen blocks through the intra 16x16 luma DC path, four through the chroma
+DC path and single 4x4 blocks. The sample error must stay within
+``floor(n (1 - f) Qstep / d + 0.55)``, where n levels of a step of
+``Qstep / d`` reach a block (n = 16 and d = 16 for the luma DC, 4 and 8 for
+the chroma DC, 1 and 4 for a 4x4 block), and ``1 - f`` is 2/3 for the luma
+DC and 5/6 for the other paths, which are run both intra and inter. The
+terms are those of the source bounds below. For the luma DC the limit is 0
+at QP 0, 1 at QP 1 to 10 and 2 at QP 11 and 12. The gain over a ramp of -255
+to 255 must be within 1%.
+
+Reconstructions are held to the source by bounds that follow from the
+quantization and scaling arithmetic of clause 8.5 alone. They hold where no
+edge is filtered: in the model's picture before deblocking, with DEBLOCK_IDC
+1, and in a picture where every macroblock's QP_Y and QPc plus FilterOffsetA
+stay below 16, because alpha' is 0 there (table 8-16). Each macroblock is
+checked per component, as given in the following table.
+
+================================ ==============================================
+Macroblock                       Bound
+================================ ==============================================
+I_PCM                            equal to the source, edges repeated
+P_Skip                           SAD_Y under SKIP_THRESHOLD.LUMA and SAD_Cb and
+                                 SAD_Cr under SKIP_THRESHOLD.CHROMA (early
+                                 skip), or the bounds of an inter macroblock
+intra and inter, with residual   RMS error at most ``1.03 (1 - f) Qstep + 0.75``
+                                 and mean error at most
+                                 ``(1 - f) Qstep / d + 0.75``
+forced by rate control, or a     none, counted as exempt
+level at the CAVLC clip of 2063
+================================ ==============================================
+
+``Qstep`` is normAdjust4x4 of class a over 16, times ``2^(QP/6)`` (0.625 at QP
+0, 13 at QP 26), taken from QPc for chroma. A level is
+``floor(x + f)`` of its exact quotient ``x``, with ``f = 1/3`` for intra and
+``1/6`` for inter macroblocks, so it lies less than ``1 - f`` steps below
+``x``. The basis functions of the inverse transform are orthogonal and one
+level step carries the energy of ``Qstep`` per sample, up to 2.8% more for
+position classes b and c, which gives the RMS term. The final
+``(x + 32) >> 6`` adds up to 0.5 per sample. The truncations of the inverse
+transform, the roundings of the DC scaling and the mismatch of ``MF`` and
+LevelScale (their product is within 5e-5 of ``2^(qbits + 6)``) add up to
+0.21, and 0.25 is allowed. The mean of a component moves only with its DC
+levels, by ``Qstep / d`` per step of the one level that reaches every block,
+with d = 16 for the intra 16x16 luma DC, 8 for the chroma DC and 4 for a 4x4
+block. A component with a reconstructed sample at 0 or 255 is not held to the
+mean bound, because the clip to 0..255 can move its mean. The PSNR floor of a
+picture is the PSNR that the RMS bounds of its checked macroblocks allow
+together. The resulting limits are given in the following table.
+
+====== ============= ============= =================== ======================
+QP     RMS, intra    RMS, inter    mean, I_16x16 luma  PSNR floor
+====== ============= ============= =================== ======================
+0      1.18          1.29          0.78                46.7 dB (intra),
+                                                       45.9 dB (inter)
+26     9.68          11.91         1.29                28.4 dB (intra),
+                                                       26.6 dB (inter)
+====== ============= ============= =================== ======================
+
+``make test-model-ffmpeg`` applies the bounds to the picture before
+deblocking in every frame of its cases. It then codes testsrc_352x288,
+mandelbrot_352x288, smptebars_250x134, pan_302x170, skipintra_320x192 and
+directions_208x96 of section 3.2 with the intra 4x4 search, at QP 0 under
+CAVLC and under CABAC and at QP 26 with DEBLOCK_IDC 1, and holds the
+reconstruction of every frame to them. Under CABAC no level is clipped, so no
+macroblock may be exempt. The lowest luma PSNR of these runs is 36.6 dB at QP
+26, against floors of 26.6 to 28.4 dB, and 59.2 dB at QP 0 against 45.9 dB.
+
 3. Top-level cases
 ==================
 
@@ -130,17 +206,29 @@ follows:
   reset or size change with no message, and every decoded picture equals the
   model's and the design's reconstruction, cropped, byte for byte;
 * the harness parses every run down to its coded vectors and intra 4x4 modes
-  with a CAVLC parser of its own, and no vector leaves the range of the build
-  (±SEARCH_RANGE_X by ±32 samples). Where the bytes equal the model's, the
-  parsed types, vectors and intra 4x4 modes must equal the model's records,
-  which checks the parser;
+  with a parser of its own (CAVLC and CABAC), and no vector leaves the range
+  of the build (±SEARCH_RANGE_X by ±32 samples). Where the bytes equal the
+  model's, the parsed types, vectors and intra 4x4 modes must equal the
+  model's records, which checks the parser;
 * no AXI burst leaves the buffers the case allocated;
 * the stimulus reaches the corner the case is named for, measured on the
   model's records (an I_PCM macroblock, blocks predicted from wholly outside
   each picture edge, an early-skip macroblock followed by an intra one, the
   skip rejections below);
 * the parse of the design's own stream hits every intra 4x4 cover point that
-  the case needs (section 3.4).
+  the case needs (section 3.4);
+* in every picture where no edge is filtered, the reconstruction (the
+  design's, or the model's in ``make test-top-cases-model``) is within the
+  source bounds of section 2, with the macroblock types, QP_Y and levels of
+  the harness's parse. The cases qp0_mandelbrot, qp0_testsrc,
+  unfiltered_testsrc, unfiltered_pan_crop, skip_half_sample_stripes and
+  intra4_directions_qp6 fail when no picture was checked.
+
+Pictures whose edges can be filtered are not held to the source in the design
+run, because the strong filter of bS 4 moves p2 by up to a quarter of
+``|p3 - p2|``, which the quantization does not bound. ``make
+test-top-cases-model`` holds the model's picture before deblocking to the
+bounds in every frame of every case.
 
 For the two skip cases the harness forms the prediction of every early-skip
 macroblock at its final vector from the model's reference picture and
@@ -210,6 +298,9 @@ text_184x58          NumPy glyphs, seed 23                      2      scroll by
 colour_256x144       NumPy static texture, seed 37              3      chroma only, see below
 stripes_256x144      NumPy camera and stripes, seed 41          3      (-1.5, -1.5), see below
 pan_320x240          NumPy camera, seed 19                      60     (1.35, -0.55), 0.12 degree
+checker_96x64        NumPy macroblock checkerboard              3      chroma inverted per frame
+pcmpatch_128x96      NumPy texture and noise macroblocks,       3      (1.5, 0) per frame
+                     seed 19
 ==================== ========================================== ====== ==========================
 
 Each frame of edges_352x288 is the previous frame moved by a whole-sample
@@ -241,11 +332,12 @@ test-top-encode``, default and 64-bit bus builds): stream headers, an early
 read and write error, a ring stall, a decode by ffmpeg and two short model
 comparisons (80x56 at QP 26 and 28, 120x64 at QP 30). The sequence cases are
 in the groups ``stream`` (``make test-top-stream-group``), ``corner`` (``make
-test-top-corner-group``), ``robust`` (``make test-top-robust-group``) and
-``intra4`` (``make test-top-intra4-group``, section 3.4).
-In the table below the cases named seq form the group stream,
+test-top-corner-group``), ``robust`` (``make test-top-robust-group``),
+``intra4`` (``make test-top-intra4-group``, section 3.4) and ``cabac``
+(``make test-top-cabac-group``, section 3.5).
+In the table below the cases named seq and unfiltered form the group stream,
 qp0_mandelbrot to skip_half_sample_stripes form corner, and the rest form
-robust. ``make test-top-streams`` runs all four groups at seed 1, and the
+robust. ``make test-top-streams`` runs all five groups at seed 1, and the
 groups corner and robust again at seed 2 (``make test-top-corner-group-seed2``
 and ``make test-top-robust-group-seed2``). Unless stated, the memory answers
 reads in 0 to 20 cycles with 10% back-pressure on every channel, and two jobs
@@ -262,7 +354,10 @@ seq_rotate_640x360       rotate_640x360, first three frames
 seq_crop_bars_250x134    smptebars_250x134, width and height not multiples of 16
 seq_crop_pan_302x170     pan_302x170, first three frames
 seq_1920x1080            testsrc2_1920x1080, one IDR and one P picture
+unfiltered_testsrc       testsrc_352x288 with DEBLOCK_IDC 1
+unfiltered_pan_crop      pan_302x170, first three frames, with DEBLOCK_IDC 1
 qp0_mandelbrot           mandelbrot_352x288 at QP 0 (I and P)
+qp0_testsrc              testsrc_352x288 at QP 0, first two frames
 qp51_testsrc2            testsrc2_640x360 at QP 51 (I and P)
 ipcm_noise               noise_64x48 at QP 10, every macroblock over IPCM_LIMIT
 ipcm_limit_lowered       testsrc_352x288 with IPCM_LIMIT 600
@@ -411,7 +506,75 @@ except predicted_other_intra and top_right_last_column, because it has no
 smooth area and its last column holds 8 samples repeated.
 ``make test-top-cases-model`` fails when a cover point is needed by no case.
 
-3.5 Measurements
+3.5 CABAC cases
+---------------
+
+The cases of the group ``cabac`` (``make test-top-cabac-group``, part of
+``make test-top-streams``) code with CODING.ENTROPY_MODE 1 and are checked as
+in section 3.1. The parser of the harness reads CABAC slice data as a decoder
+does (clauses 9.3.1 and 9.3.3), with binarization, context selection and
+neighbour state of its own and the model's copy of the standard's tables
+(rangeTabLPS, transIdxLPS and transIdxMPS, m and n). Besides the types and
+vectors it counts the bins of every coeff_abs_level_minus1 suffix and notes
+where each I_PCM macroblock lies in its slice. On the model's streams of
+every case below it agrees with the model's records in every macroblock, and
+ffmpeg decodes the same streams to the model's reconstruction (``make
+test-top-cases-model``).
+
+The cases are listed in the following table. Unless stated, the memory
+answers as in section 3.3.
+
+============================ ==================================================================
+Case                         Stimulus and condition
+============================ ==================================================================
+cabac_rotate_640x360         rotate_640x360, first three frames
+cabac_pan_352x288            pan_352x288, first three frames
+cabac_crop_pan_302x170       pan_302x170, first three frames, cropped
+cabac_far_off_edges          edges_352x288 at QP 16, blocks predicted from wholly outside every
+                             picture edge
+cabac_early_skip_then_intra  skipintra_320x192 at QP_I 12, reads of 0 to 60 cycles and 30%
+                             back-pressure, an early-skip macroblock followed by an intra one
+cabac_qp0_escape             checker_96x64 at QP 0 with IPCM_LIMIT 65535, an IDR and a P
+                             picture each with a coeff_abs_level_minus1 suffix of at least 21
+                             bins (levels of 1,038 and more)
+cabac_qp51_escape            checker_96x64 at QP 51, an IDR and a P picture each with a suffix
+                             of at least 9 bins (levels of 30 and more)
+cabac_ipcm_mid_slice         pcmpatch_128x96 at QP 26 and 28, an IDR and a P picture each with
+                             an I_PCM macroblock ahead of the last one of the slice
+cabac_ipcm_bound_qp0         pcmpatch_128x96 at QP 0, macroblock 0 within IPCM_LIMIT by its
+                             CAVLC length and over it by its CABAC bound, and coded as I_PCM
+cabac_ring_wrap_small        pan_302x170 into a 2,048-byte ring, which must wrap
+cabac_ring_full_late_read    pan_302x170 into a 1,024-byte ring drained 5,000 cycles after
+                             STATUS.RING_STALLED is seen
+============================ ==================================================================
+
+Two short cases are in the group ``encode`` and so run at the default and at
+the 64-bit bus build of ``make test-top-encode``: cabac_encode_crop_302x170
+(pan_302x170, an IDR and a P picture, cropped) and cabac_encode_ipcm_128x96
+(pcmpatch_128x96, an IDR and a P picture, each with an I_PCM macroblock in
+mid-slice).
+
+Two sequences are written for these cases by ``pav_synth.py``. The sequence
+checker_96x64 is a checkerboard of black and white macroblocks whose Cb and
+Cr take the opposite extremes (0 and 255), and its chroma checkerboard is
+inverted in every frame while the luma stays. Every intra and inter
+prediction of chroma is then the opposite colour, which gives the largest
+chroma DC levels that the QP allows. The sequence pcmpatch_128x96 is a
+low-contrast texture that moves by 1.5 samples per frame, with uniform noise
+in every fifth macroblock (where 3 x column + row + frame is 2 modulo 5).
+Under CABAC at QP 26 the noise macroblocks exceed IPCM_LIMIT, while their
+neighbours stay well below it.
+
+The condition of cabac_ipcm_bound_qp0 is measured on the model. Macroblock 0
+of the IDR picture has no neighbour, so its inputs do not depend on the
+entropy mode, and the harness codes the first picture a second time with
+ENTROPY_MODE 0 to read its CAVLC length. With the sequence as written, that
+macroblock has a CAVLC length of 1,588 bits and a CABAC bound of 10,361 bits
+against the limit of 3,200, as ``make test-top-cases-model`` prints. The
+suffix conditions are counted by the parser on the stream, which must equal
+the model's.
+
+3.6 Measurements
 ----------------
 
 ``make test-top-measure`` runs the group ``measure``. Each case prints a line
@@ -431,38 +594,148 @@ measure_reference_reads         bytes requested on the AR channel with IDs 0 and
 measure_static_enables          share of clock edges with the enable of the clock gate  20%
                                 asserted in u_ime, u_fme, u_intra and u_tq over the P
                                 frames of smptebars_640x360
+measure_cabac_entropy_cycles    cycles with the S4 entropy group busy (start to done)   360
+                                per P macroblock, rotate_640x360 under CABAC, every
+                                read answered in exactly 60 cycles
+measure_entropy_gates           enabled cycles of every clock gate whose instance path  0
+                                contains "cavlc" while coding CABAC, and of every gate
+                                whose path contains "cabac" while coding CAVLC,
+                                pan_302x170, an IDR and a P picture in each mode
 =============================== ======================================================= ==========
 
 The clock enables are counted by ``dv/top/pav_clk_probe.sv``, which is bound
 into every instance of ``pav_clk_gate`` and reports its instance path and
 counts through DPI-C. Every gate is printed, and a unit without a gate fails
-the case.
+the case. The stage occupancy comes from ``dv/top/pav_pipe_probe.sv``, bound
+into the pipeline control.
 
-3.6 Known failures
-------------------
+The two CABAC measurements also check their frames as a sequence case, so
+that a figure counts only when the design codes the model's CABAC stream.
+measure_entropy_gates finds the gates of the two paths by name only. It
+fails when no gate path contains "cavlc" or "cabac", when a gate of a path
+never opens in its own mode, and when it opens in the other.
 
-``dv/top/known_failures.tsv`` lists the top-level cases that are expected to
-fail, each with its reason. The harness reports a listed case that fails as
-KNOWN and does not fail the run, and reports a listed case that passes so
-that its line can be removed. A line whose name ends in ``@`` and a seed
-(``far_off_edges@2``) applies at that seed only.
+3.7 Rate control cases
+----------------------
 
-3.7 Cases not yet written
--------------------------
+The rate control cases run the design with RC_MODE, RC_BITRATE, RC_CPB_SIZE
+and GOP.REFRESH_ENABLE set per job, and every frame is checked as in section
+3.1: bit-exact against the model, and decoded by ffmpeg to the design's
+reconstruction. The rate rules are then checked a second time on the
+design's own stream by ``dv/top/pav_top_rate.cpp``, which uses no model
+value. It splits each access unit at its start codes, checks every filler
+data NAL unit (header ``0x0C``, bytes ``0xFF`` and a final ``0x80``) and
+parses the slices with the harness's CAVLC parser. The checks are the
+following:
 
-The following cases of the encoder specification have no top-level test yet.
+* CPB. The decoder's buffer of the encoder specification, section 9.4, is
+  followed from the access unit sizes, filler included. It starts full, gains
+  RC_BITRATE per second and loses each access unit at its removal. Under CBR
+  it must never hold more than RC_CPB_SIZE after a removal (overflow), and
+  under CBR and VBR an access unit must have arrived whole at its removal
+  (underflow). Under VBR the arrival pauses while the buffer is full. The
+  buffer starts again at every job whose rate settings differ from the job
+  before.
+* Windows. Under CBR the bits of every F consecutive pictures (F =
+  RC_MODE.FRAME_RATE), filler included, are within 5% of RC_BITRATE, for
+  every window that starts 10 or more pictures after the settings took
+  effect.
+* Forced modes. The case prints the P pictures in which every macroblock is
+  P_Skip, the intra 16x16 macroblocks without a non-zero level (the form of a
+  forced intra macroblock) and the coded macroblocks at QP 51, with the
+  model's count of forced macroblocks beside them. These are reported, not
+  checked.
+* Refresh. In every P picture whose job sets REFRESH_ENABLE, column
+  ``(j - 1) mod W`` is intra in every row, where ``j`` counts the P pictures
+  since the last IDR picture in the stream. In every W consecutive refreshing
+  P pictures every column is wholly intra at least once.
+* Recovery. The stream is decoded from a chosen P picture on, with the
+  parameter sets of its IDR picture and nothing else before it (``ffmpeg -ec
+  0 -flags2 +showall``). Every picture from one refresh period (W P pictures)
+  after the start must equal the reconstruction. Messages of the decoder
+  about missing references are expected and kept in the log.
+* Settings. Each picture has its job's size, is an IDR picture exactly when
+  the size changes, and has its job's QP_I or QP_P as slice QP under fixed
+  QP. The first picture of new rate settings has the slice QP with which
+  rate control starts (QP_P for a P picture, QP_P - 2 clipped to QP_MIN and
+  QP_MAX for an IDR picture). Filler data appears under CBR only.
 
-* Under CABAC at QP 0, a macroblock whose CAVLC length is under the I_PCM
-  limit but whose CABAC bound is over it is coded as I_PCM (encoder
-  specification, section 7.5).
-* CBR at 300 kbit/s with a static test card from frame 20 on. Every
-  one-second window after the first ten frames stays within ±5% of the
-  target (encoder specification, section 9.4).
-* CBR at 320x240 and 300 kbit/s, a long static scene followed by a detailed
-  one. The CPB never underflows (encoder specification, section 9.5).
+The rate sequences come from ``dv/tests/cases/pav_synth.py`` and are listed
+in the following table. A cut sequence switches to a second camera on its
+own texture at the given frame.
 
-The two CBR cases run on the model in ``make test-model-rate``. The design
-runs CBR on the pan only (section 3.8).
+================================ ================================= ====== ====================================
+Sequence                         Source                            Frames Motion
+================================ ================================= ====== ====================================
+rc_pan_320x240                   NumPy camera, seed 41             60     (1.35, -0.55), 0.12 degree, noise 1
+rc_static_after_pan_320x240      NumPy cut at 20, seeds 43 and 47  60     (2.1, 0.8), noise 1, then static
+rc_detail_after_static_320x240   NumPy cut at 40, seeds 53 and 59  60     static, then (3.3, -2.7),
+                                                                          0.6 degree, noise 6
+rc_pan_128x96                    NumPy camera, seed 61             24     (0.75, 0.5), noise 1
+rc_pan_96x64                     NumPy camera, seed 67             6      (-1.5, 0.25), noise 1
+================================ ================================= ====== ====================================
+
+The cases are listed in the following table. Every rate case runs at 30
+pictures per second with MB_QP_BOUND 2, and the rate of a case is RC_BITRATE
+with RC_CPB_SIZE equal to it unless stated. The group ``rc`` runs in
+``make test-top-streams`` (``make test-top-rc-group``). The group
+``rc_long`` runs on the model and then on the design in ``make
+test-top-rc-long``, which is not part of ``make test`` because of its run
+time.
+
+==================================== ========= ===================================================== ==============
+Case                                 Group     Stimulus                                              Checks
+==================================== ========= ===================================================== ==============
+rc_cbr_pan_320x240                   rc_long   rc_pan_320x240, CBR at 500 kbit/s                     CPB, windows
+rc_cbr_static_after_pan_320x240      rc_long   rc_static_after_pan_320x240, CBR at 300 kbit/s. The   CPB, windows
+                                               pan leaves the CPB short of full (211 of 300 kbit
+                                               before the cut in the model's stream), and filler
+                                               must then hold the static scene in the band
+rc_cbr_detail_after_static_320x240   rc_long   rc_detail_after_static_320x240, CBR at 300 kbit/s     CPB
+rc_vbr_peak_320x240                  rc_long   rc_detail_after_static_320x240, VBR at a peak of      CPB
+                                               300 kbit/s
+rc_vbr_peak_128x96                   rc        rc_pan_128x96, VBR at a peak of 40 kbit/s, CPB 60     CPB
+                                               kbit, well under what the scene needs
+rc_refresh_128x96                    rc        rc_pan_128x96 at fixed QP with REFRESH_ENABLE         refresh
+rc_refresh_recovery_128x96           rc        as rc_refresh_128x96, decoded from P picture 5        recovery
+rc_reconfig_queued                   rc        rc_pan_128x96 and then rc_pan_96x64, four jobs        settings,
+                                               queued ahead: QP_P 30 and 34, CBR at 150 kbit/s with  refresh, CPB
+                                               QP_P 24, VBR at 150 kbit/s with QP_P 32 and refresh
+                                               from its second frame, 96x64 at fixed QP with
+                                               refresh, QP_P 20 without it, and CBR at 80 kbit/s
+                                               with QP_P 36
+==================================== ========= ===================================================== ==============
+
+In the cut sequences the detailed scene is far over its picture target, so
+the one-second band may be left for up to a second at the cut. Only the CPB
+is checked there.
+
+``make test-model-rate`` runs CBR cases of the same kind on the model alone
+(section 2), on sequences of its own.
+
+The figures of the model's streams, as the checker of the harness reports
+them in the model step of ``make test-top-rc-long`` and in ``make
+test-top-cases-model``, are given in the following table. The lowest
+fullness is that of the decoder's buffer after a removal, out of
+RC_CPB_SIZE. All-skip pictures are P pictures in which every macroblock is
+P_Skip, which a static scene gives without any forcing.
+
+==================================== ================= =================== ================ ====== ========
+Case                                 Worst window      Lowest fullness     Filler           Forced All-skip
+                                                       (bits)              (bytes, units)          pictures
+==================================== ================= =================== ================ ====== ========
+rc_cbr_pan_320x240                   -3.12%            394,482 of 500,000  1,541 in 14      0      0
+rc_cbr_static_after_pan_320x240      -3.12%            126,712 of 300,000  34,194 in 22     0      21
+rc_cbr_detail_after_static_320x240   +64.20%, not      71,512 of 300,000   35,936 in 22     0      27
+                                     checked
+rc_vbr_peak_320x240                  none              71,528 of 300,000   none             0      29
+rc_vbr_peak_128x96                   none              56,869 of 60,000    none             0      0
+==================================== ================= =================== ================ ====== ========
+
+The design step of ``make test-top-rc-long`` took 14 min 20 s of wall time
+on a shared machine under load (13 min 34 s of CPU time, 6.4 to 6.7 million
+cycles per case), and the model step about 1 min. The group ``rc`` took
+1 min 22 s of wall time on its own.
 
 3.8 Rate cases
 --------------
@@ -493,6 +766,20 @@ The CPB check follows the leaky bucket of the encoder specification, section
 9.4: ``F`` times the encoder buffer level after picture ``k`` is the sum of
 ``F`` times the access unit sizes with filler, less ``(k + 1) R``, and must
 stay within 0 and ``F B``. In VBR the level does not go below 0.
+
+3.9 Known failures
+------------------
+
+``dv/top/known_failures.tsv`` lists the top-level cases that are expected to
+fail, each with its reason. The harness reports a listed case that fails as
+KNOWN and does not fail the run, and reports a listed case that passes so
+that its line can be removed. A line whose name ends in ``@`` and a seed
+(``far_off_edges@2``) applies at that seed only. ``make
+test-top-cases-model`` reads the same list, reports a listed case that fails
+on the model as KNOWN, and notes a listed case that passes on the model,
+because the list is kept for the design run. A case that fails on the model
+itself is listed a second time as ``model/NAME``, which the model runs of
+``make test-top-cases-model`` and ``make test-top-rc-long`` look up first.
 
 4. Coverage
 ===========

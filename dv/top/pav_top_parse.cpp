@@ -1,6 +1,6 @@
 // -----------------------------------------------------------------------------
 // pav_top_parse.cpp
-// CAVLC stream parser for the coded vectors
+// Stream parser for the coded vectors
 // -----------------------------------------------------------------------------
 #include "pav_top_parse.h"
 
@@ -10,6 +10,7 @@
 #include <stdexcept>
 
 #include "pav_model.h"
+#include "pav_top_cabac_parse.h"
 
 namespace pav_top {
 
@@ -64,6 +65,7 @@ class BitReader {
   bool   more_data() const { return position_ < stop_; }
   bool   aligned() const { return position_ % 8 == 0; }
   size_t position() const { return position_; }
+  const std::vector<uint8_t>& data() const { return data_; }
 
  private:
   std::vector<uint8_t> data_;
@@ -171,12 +173,15 @@ struct Sps {
 struct Pps {
   bool valid                    = false;
   bool cabac                    = false;
+  int  init_qp                  = 26;
   bool bottom_field_poc_present = false;
   int  ref_idx_l0_default       = 1;
   bool weighted_pred            = false;
   bool deblocking_control       = false;
   bool constrained_intra_pred   = false;
   bool redundant_pic_cnt        = false;
+  int  init_qp                  = 26;
+  int  chroma_qp_offset         = 0;
 };
 
 void parse_sps(BitReader& reader, Sps& sps) {
@@ -216,9 +221,9 @@ void parse_pps(BitReader& reader, Pps& pps) {
   reader.ue();
   pps.weighted_pred = reader.u(1) != 0;
   reader.u(2);
+  pps.init_qp = 26 + reader.se();
   reader.se();
-  reader.se();
-  reader.se();
+  pps.chroma_qp_offset       = reader.se();
   pps.deblocking_control     = reader.u(1) != 0;
   pps.constrained_intra_pred = reader.u(1) != 0;
   pps.redundant_pic_cnt      = reader.u(1) != 0;
@@ -246,7 +251,7 @@ const int kBlockRow[16]    = {0, 0, 1, 1, 0, 0, 1, 1, 2, 2, 3, 3, 2, 2, 3, 3};
 class SliceParser {
  public:
   SliceParser(BitReader& reader, ParsedPicture& picture, int ref_count, bool constrained_intra_pred)
-      : reader_(reader), picture_(picture), ref_count_(ref_count),
+      : reader_(reader), picture_(picture), ref_count_(ref_count), qp_(picture.slice_qp),
         constrained_intra_pred_(constrained_intra_pred), state_(picture.width_mbs * picture.height_mbs) {}
 
   void parse_data() {
@@ -384,6 +389,7 @@ class SliceParser {
     int           ones  = token.second;
     if (total > max_coeff) throw ParseError("TotalCoeff above maxNumCoeff");
     if (total == 0) return 0;
+    levels_ = true;
 
     int suffix_length = total > 10 && ones < 3 ? 1 : 0;
     for (int index_level = 0; index_level < total; ++index_level) {
@@ -401,6 +407,7 @@ class SliceParser {
       if (prefix >= 16) level_code += (1 << (prefix - 3)) - 4096;
       if (index_level == ones && ones < 3) level_code += 2;
       int level = level_code % 2 == 0 ? (level_code + 2) >> 1 : (-level_code - 1) >> 1;
+      largest_level_ = std::max(largest_level_, std::abs(level));
       if (suffix_length == 0) suffix_length = 1;
       if (std::abs(level) > (3 << (suffix_length - 1)) && suffix_length < 6) ++suffix_length;
     }
@@ -447,6 +454,13 @@ class SliceParser {
     BlockState&       current = state_[mb];
     ParsedMacroblock& parsed  = picture_.macroblocks[mb];
     parsed.type               = type;
+    parsed.qp                 = qp_;
+    parsed.cbp                = cbp_;
+    parsed.levels             = levels_;
+    cbp_                      = 0;
+    levels_                   = false;
+    parsed.largest_level      = largest_level_;
+    largest_level_            = 0;
     current.type              = type;
     current.intra = type == ParsedType::kIntra4x4 || type == ParsedType::kIntra16x16 || type == ParsedType::kPcm;
     for (int block = 0; block < 16; ++block) {
@@ -521,6 +535,13 @@ class SliceParser {
     }
   }
 
+  // QP_Y of equation 7-37
+  void qp_delta() {
+    int delta = reader_.se();
+    if (delta < -26 || delta > 25) throw ParseError("mb_qp_delta out of range");
+    qp_ = (qp_ + delta + 52) % 52;
+  }
+
   int ref_idx() {
     if (ref_count_ <= 1) return 0;
     return static_cast<int>(ref_count_ == 2 ? 1 - reader_.u(1) : reader_.ue());
@@ -560,7 +581,8 @@ class SliceParser {
       reader_.ue();
       cbp = ((type - 1) / 4 % 3) << 4 | (type >= 13 ? 15 : 0);
     }
-    if (cbp != 0 || type != 0) reader_.se();
+    cbp_ = cbp;
+    if (cbp != 0 || type != 0) qp_delta();
     residual(mb, type != 0, cbp);
     finish(mb, type == 0 ? ParsedType::kIntra4x4 : ParsedType::kIntra16x16);
   }
@@ -611,7 +633,8 @@ class SliceParser {
     uint32_t code = reader_.ue();
     if (code > 47) throw ParseError("coded_block_pattern code out of range");
     int cbp = kCbpInter[code];
-    if (cbp != 0) reader_.se();
+    cbp_    = cbp;
+    if (cbp != 0) qp_delta();
     residual(mb, false, cbp);
     finish(mb, kind);
   }
@@ -619,8 +642,12 @@ class SliceParser {
   BitReader&              reader_;
   ParsedPicture&          picture_;
   int                     ref_count_;
+  int                     qp_;
   bool                    constrained_intra_pred_;
+  int                     cbp_    = 0;
+  bool                    levels_ = false;
   std::vector<BlockState> state_;
+  int                     largest_level_ = 0;
 };
 
 // -----------------------------------------------------------------------------
@@ -659,7 +686,8 @@ std::vector<uint8_t> unescape(const std::vector<uint8_t>& unit) {
 
 }  // namespace
 
-bool parse_stream(const std::vector<uint8_t>& stream, std::vector<ParsedPicture>& pictures, std::string& error) {
+bool parse_stream(const std::vector<uint8_t>& stream, std::vector<ParsedPicture>& pictures, std::string& error,
+                  const pav_model::CabacTables* tables) {
   Sps sps;
   Pps pps;
   pictures.clear();
@@ -675,7 +703,6 @@ bool parse_stream(const std::vector<uint8_t>& stream, std::vector<ParsedPicture>
         parse_pps(reader, pps);
       } else if (type == 1 || type == 5) {
         if (!sps.valid || !pps.valid) throw ParseError("slice before its parameter sets");
-        if (pps.cabac) throw ParseError("CABAC slices are not parsed");
         ParsedPicture picture;
         picture.idr        = type == 5;
         picture.width_mbs  = sps.width_mbs;
@@ -710,17 +737,41 @@ bool parse_stream(const std::vector<uint8_t>& stream, std::vector<ParsedPicture>
             throw ParseError("adaptive reference marking is not parsed");
           }
         }
-        reader.se();
-        if (pps.deblocking_control && reader.ue() != 1) {
-          reader.se();
-          reader.se();
+        CabacSliceSetup setup;
+        if (pps.cabac && picture.p) {
+          uint32_t init_idc = reader.ue();
+          if (init_idc > 2) throw ParseError("cabac_init_idc " + std::to_string(init_idc));
+          setup.init_type = 1 + static_cast<int>(init_idc);
         }
-        SliceParser slice(reader, picture, ref_count, pps.constrained_intra_pred);
-        slice.parse_data();
+        setup.slice_qp           = pps.init_qp + reader.se();
+        setup.ref_count          = ref_count;
+        picture.slice_qp         = setup.slice_qp;
+        picture.chroma_qp_offset = pps.chroma_qp_offset;
+        if (pps.deblocking_control) {
+          picture.deblock_idc = static_cast<int>(reader.ue());
+          if (picture.deblock_idc != 1) {
+            picture.alpha_offset_div2 = reader.se();
+            picture.beta_offset_div2  = reader.se();
+          }
+        }
+        if (pps.cabac) {
+          picture.cabac = true;
+          const pav_model::CabacTables* used = tables;
+          try {
+            if (used == nullptr) used = &pav_model::standard_cabac_tables();
+          } catch (const std::exception& failure) {
+            throw ParseError(std::string("no CABAC tables: ") + failure.what());
+          }
+          setup.constrained_intra_pred = pps.constrained_intra_pred;
+          parse_cabac_slice_data(reader.data(), reader.position(), setup, *used, picture);
+        } else {
+          SliceParser slice(reader, picture, ref_count, pps.constrained_intra_pred);
+          slice.parse_data();
+        }
         pictures.push_back(std::move(picture));
       }
     }
-  } catch (const ParseError& failure) {
+  } catch (const std::runtime_error& failure) {
     error = "picture " + std::to_string(pictures.size()) + ": " + failure.what();
     return false;
   }

@@ -49,6 +49,11 @@ std::vector<JobSpec> with_qp(std::vector<JobSpec> jobs, uint32_t qp_register) {
   return jobs;
 }
 
+std::vector<JobSpec> with_cabac(std::vector<JobSpec> jobs) {
+  for (JobSpec& job : jobs) job.coding |= coding(1, 0, 0, 0, 0);
+  return jobs;
+}
+
 std::vector<JobSpec> with_event(std::vector<JobSpec> jobs, size_t index, FrameEvent event) {
   jobs[index].event = event;
   return jobs;
@@ -72,8 +77,28 @@ void add_stream_cases(std::vector<StreamCase>& cases) {
   cases.push_back(make_case("seq_crop_pan_302x170", "stream", sequence_jobs("pan_302x170", 3)));
   cases.push_back(make_case("seq_1920x1080", "stream", sequence_jobs("testsrc2_1920x1080", 2)));
 
-  cases.push_back(make_case("qp0_mandelbrot", "corner", with_qp(sequence_jobs("mandelbrot_352x288", 2),
-                                                                 qp(0, 0, 0, 51))));
+  // No edge is filtered at QP 0, so the reconstruction is held to the source bounds
+  StreamCase lossless = make_case("qp0_mandelbrot", "corner",
+                                  with_qp(sequence_jobs("mandelbrot_352x288", 2), qp(0, 0, 0, 51)));
+  lossless.needs.fidelity = true;
+  cases.push_back(lossless);
+
+  StreamCase test_card = make_case("qp0_testsrc", "corner", with_qp(sequence_jobs("testsrc_352x288", 2),
+                                                                    qp(0, 0, 0, 51)));
+  test_card.needs.fidelity = true;
+  cases.push_back(test_card);
+
+  // The normal QPs with the loop filter off, so that the reconstruction can be
+  // held to the source bounds
+  const char* unfiltered_cases[][2] = {{"unfiltered_testsrc", "testsrc_352x288"},
+                                        {"unfiltered_pan_crop", "pan_302x170"}};
+  for (const auto& names : unfiltered_cases) {
+    std::vector<JobSpec> jobs = sequence_jobs(names[1], 3);
+    for (JobSpec& job : jobs) job.coding = coding(0, 1, 0, 0, 0);
+    StreamCase unfiltered = make_case(names[0], "stream", jobs);
+    unfiltered.needs.fidelity = true;
+    cases.push_back(unfiltered);
+  }
   cases.push_back(make_case("qp51_testsrc2", "corner", with_qp(sequence_jobs("testsrc2_640x360", 3),
                                                                 qp(51, 51, 0, 51))));
 
@@ -105,6 +130,7 @@ void add_stream_cases(std::vector<StreamCase>& cases) {
   StreamCase stripes = make_case("skip_half_sample_stripes", "corner",
                                  with_qp(sequence_jobs("stripes_256x144", 3), qp(12, 14, 0, 51)));
   stripes.needs.half_sample_skip_rejected = true;
+  stripes.needs.fidelity                  = true;
   cases.push_back(stripes);
 }
 
@@ -167,7 +193,8 @@ void add_intra4_cases(std::vector<StreamCase>& cases) {
   // Large levels of intra 4x4 residual, up to the level clip of CAVLC
   StreamCase low_qp = make_case("intra4_directions_qp6", "intra4",
                                 with_qp(sequence_jobs("directions_208x96", 2), qp(6, 8, 0, 51)));
-  low_qp.needs.cover = intra4x4_cover_points();
+  low_qp.needs.cover    = intra4x4_cover_points();
+  low_qp.needs.fidelity = true;
   cases.push_back(low_qp);
 
   StreamCase text = make_case("intra4_text_184x58", "intra4",
@@ -177,6 +204,65 @@ void add_intra4_cases(std::vector<StreamCase>& cases) {
     if (point != "predicted_other_intra" && point != "top_right_last_column") text.needs.cover.push_back(point);
   }
   cases.push_back(text);
+}
+
+// -----------------------------------------------------------------------------
+// CABAC group
+// -----------------------------------------------------------------------------
+void add_cabac_cases(std::vector<StreamCase>& cases) {
+  cases.push_back(make_case("cabac_rotate_640x360", "cabac", with_cabac(sequence_jobs("rotate_640x360", 3))));
+  cases.push_back(make_case("cabac_pan_352x288", "cabac", with_cabac(sequence_jobs("pan_352x288", 3))));
+  cases.push_back(make_case("cabac_crop_pan_302x170", "cabac", with_cabac(sequence_jobs("pan_302x170", 3))));
+
+  StreamCase edges = make_case("cabac_far_off_edges", "cabac",
+                               with_cabac(with_qp(sequence_jobs("edges_352x288", 5), qp(16, 16, 0, 51))));
+  edges.needs.far_off = true;
+  cases.push_back(edges);
+
+  StreamCase skip = make_case("cabac_early_skip_then_intra", "cabac",
+                              with_cabac(with_qp(sequence_jobs("skipintra_320x192", 3), qp(12, 28, 0, 51))));
+  skip.needs.skip_then_intra = true;
+  skip.read_latency_max      = 60;
+  skip.stall_percent         = 30;
+  cases.push_back(skip);
+
+  // The highest IPCM_LIMIT keeps every macroblock out of I_PCM, so levels of
+  // several thousand are coded
+  std::vector<JobSpec> fine = with_cabac(with_qp(sequence_jobs("checker_96x64", 3), qp(0, 0, 0, 51)));
+  for (JobSpec& job : fine) job.ipcm_limit = 0xFFFF;
+  StreamCase qp0 = make_case("cabac_qp0_escape", "cabac", fine);
+  qp0.needs.long_suffix_bins = 21;
+  cases.push_back(qp0);
+
+  StreamCase qp51 = make_case("cabac_qp51_escape", "cabac",
+                              with_cabac(with_qp(sequence_jobs("checker_96x64", 3), qp(51, 51, 0, 51))));
+  qp51.needs.long_suffix_bins = 9;
+  cases.push_back(qp51);
+
+  StreamCase pcm = make_case("cabac_ipcm_mid_slice", "cabac", with_cabac(sequence_jobs("pcmpatch_128x96", 3)));
+  pcm.needs.ipcm_mid_slice = true;
+  cases.push_back(pcm);
+
+  StreamCase bound = make_case("cabac_ipcm_bound_qp0", "cabac",
+                               with_cabac(with_qp(sequence_jobs("pcmpatch_128x96", 2), qp(0, 0, 0, 51))));
+  bound.needs.ipcm_cabac_only = true;
+  cases.push_back(bound);
+
+  StreamCase wrap = make_case("cabac_ring_wrap_small", "cabac", with_cabac(sequence_jobs("pan_302x170", 4)));
+  wrap.ring_size = 2048;
+  cases.push_back(wrap);
+
+  StreamCase stall = make_case("cabac_ring_full_late_read", "cabac", with_cabac(sequence_jobs("pan_302x170", 3)));
+  stall.ring_size      = 1024;
+  stall.late_ring_read = true;
+  cases.push_back(stall);
+
+  // Short cases of the encode group, which runs at the default and the 64-bit
+  // bus build
+  cases.push_back(make_case("cabac_encode_crop_302x170", "encode", with_cabac(sequence_jobs("pan_302x170", 2))));
+  StreamCase patch = make_case("cabac_encode_ipcm_128x96", "encode", with_cabac(sequence_jobs("pcmpatch_128x96", 2)));
+  patch.needs.ipcm_mid_slice = true;
+  cases.push_back(patch);
 }
 
 // -----------------------------------------------------------------------------
@@ -219,6 +305,101 @@ void add_rate_cases(std::vector<StreamCase>& cases) {
   cases.push_back(queued);
 }
 
+// -----------------------------------------------------------------------------
+// Rate groups
+// -----------------------------------------------------------------------------
+std::vector<JobSpec> at_rate(std::vector<JobSpec> jobs, unsigned mode, uint32_t bitrate, uint32_t cpb_size) {
+  for (JobSpec& job : jobs) {
+    job.rc_mode     = rc_mode(mode, 30);
+    job.rc_bitrate  = bitrate;
+    job.rc_cpb_size = cpb_size;
+  }
+  return jobs;
+}
+
+StreamCase rc_case(const std::string& name, const std::string& group, std::vector<JobSpec> jobs) {
+  StreamCase entry  = make_case(name, group, std::move(jobs));
+  entry.rate.buffer = true;
+  return entry;
+}
+
+// Sixty pictures of 320x240 each, one group of their own because of their
+// run time
+void add_long_rc_cases(std::vector<StreamCase>& cases) {
+  StreamCase pan = rc_case("rc_cbr_pan_320x240", "rc_long",
+                           at_rate(sequence_jobs("rc_pan_320x240", 60), kRcModeCbr, 500000, 500000));
+  pan.rate.windows = true;
+  cases.push_back(pan);
+
+  // The moving part leaves the CPB short of full, and filler must then hold
+  // the static part in the band
+  StreamCase still = rc_case("rc_cbr_static_after_pan_320x240", "rc_long",
+                             at_rate(sequence_jobs("rc_static_after_pan_320x240", 60), kRcModeCbr, 300000,
+                                     300000));
+  still.rate.windows = true;
+  cases.push_back(still);
+
+  // The band may be left for up to a second at the cut, so only the CPB is
+  // checked
+  cases.push_back(rc_case("rc_cbr_detail_after_static_320x240", "rc_long",
+                          at_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeCbr, 300000,
+                                  300000)));
+
+  cases.push_back(rc_case("rc_vbr_peak_320x240", "rc_long",
+                          at_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeVbr, 300000,
+                                  300000)));
+}
+
+void add_rc_cases(std::vector<StreamCase>& cases) {
+  std::vector<JobSpec> refresh = sequence_jobs("rc_pan_128x96", 24);
+  for (JobSpec& job : refresh) job.gop = gop(0, true);
+  StreamCase columns   = make_case("rc_refresh_128x96", "rc", refresh);
+  columns.rate.refresh = true;
+  cases.push_back(columns);
+
+  // Decoding starts at the fifth P picture, whose refresh column is 4
+  StreamCase recovery         = make_case("rc_refresh_recovery_128x96", "rc", refresh);
+  recovery.rate.recovery_from = 5;
+  cases.push_back(recovery);
+
+  cases.push_back(rc_case("rc_vbr_peak_128x96", "rc",
+                          at_rate(sequence_jobs("rc_pan_128x96", 24), kRcModeVbr, 40000, 60000)));
+
+  // Four jobs queued ahead, each change due at its own frame: QP, CBR, VBR,
+  // refresh, a smaller size, fixed QP again and CBR again
+  std::vector<JobSpec> changes = joined(sequence_jobs("rc_pan_128x96", 7), sequence_jobs("rc_pan_96x64", 6));
+  changes[0].qp = qp(26, 30, 0, 51);
+  changes[1].qp = qp(26, 34, 0, 51);
+  for (size_t index = 2; index < 4; ++index) {
+    changes[index].qp          = qp(26, 24, 0, 51);
+    changes[index].rc_mode     = rc_mode(kRcModeCbr, 30);
+    changes[index].rc_bitrate  = 150000;
+    changes[index].rc_cpb_size = 150000;
+  }
+  for (size_t index = 4; index < 7; ++index) {
+    changes[index].qp          = qp(26, 32, 0, 51);
+    changes[index].rc_mode     = rc_mode(kRcModeVbr, 30);
+    changes[index].rc_bitrate  = 150000;
+    changes[index].rc_cpb_size = 150000;
+    changes[index].gop         = gop(0, index >= 5);
+  }
+  changes[7].qp  = qp(28, 30, 0, 51);
+  changes[7].gop = gop(0, true);
+  changes[8].gop = gop(0, true);
+  changes[9].qp  = qp(28, 20, 0, 51);
+  for (size_t index = 10; index < 13; ++index) {
+    changes[index].qp          = qp(28, 36, 0, 51);
+    changes[index].rc_mode     = rc_mode(kRcModeCbr, 30);
+    changes[index].rc_bitrate  = 80000;
+    changes[index].rc_cpb_size = 80000;
+  }
+  StreamCase queued          = rc_case("rc_reconfig_queued", "rc", changes);
+  queued.jobs_ahead          = 4;
+  queued.rate.refresh        = true;
+  queued.rate.frame_settings = true;
+  cases.push_back(queued);
+}
+
 }  // namespace
 
 const std::vector<StreamCase>& stream_cases() {
@@ -227,7 +408,10 @@ const std::vector<StreamCase>& stream_cases() {
     add_stream_cases(list);
     add_robust_cases(list);
     add_intra4_cases(list);
+    add_cabac_cases(list);
     add_rate_cases(list);
+    add_rc_cases(list);
+    add_long_rc_cases(list);
     return list;
   }();
   return cases;
@@ -495,11 +679,85 @@ std::string parse_disagreement(const ParsedPicture& parsed, const pav_model::Fra
   return "";
 }
 
+pav_model::MbType model_type(ParsedType type) {
+  switch (type) {
+    case ParsedType::kSkip: return pav_model::MbType::P_SKIP;
+    case ParsedType::kP16x16: return pav_model::MbType::P_16X16;
+    case ParsedType::kP16x8: return pav_model::MbType::P_16X8;
+    case ParsedType::kP8x16: return pav_model::MbType::P_8X16;
+    case ParsedType::kP8x8: return pav_model::MbType::P_8X8;
+    case ParsedType::kIntra4x4: return pav_model::MbType::I_4X4;
+    case ParsedType::kIntra16x16: return pav_model::MbType::I_16X16;
+    case ParsedType::kPcm: return pav_model::MbType::I_PCM;
+  }
+  return pav_model::MbType::I_PCM;
+}
+
+// With indexA below 16 on every edge, alpha' is 0 (table 8-16) and no sample
+// is filtered. qPav of an edge is at most the larger qP of its sides.
+bool unfiltered_picture(const ParsedPicture& picture) {
+  if (picture.deblock_idc == 1) return true;
+  for (const ParsedMacroblock& mb : picture.macroblocks) {
+    int qp     = mb.type == ParsedType::kPcm ? 0 : mb.qp;
+    int chroma = pav_model::chroma_qp(qp, picture.chroma_qp_offset);
+    if (std::max(qp, chroma) + 2 * picture.alpha_offset_div2 >= 16) return false;
+  }
+  return true;
+}
+
+// Errors of one picture against its source. Levels at the CAVLC clip of 2063
+// exempt their macroblock.
+std::vector<std::string> fidelity_errors(const ParsedPicture& picture, const JobSpec& job,
+                                         const pav_model::Picture& recon, FidelitySummary& summary) {
+  Nv12        source;
+  std::string error;
+  if (!load_frame(job.sequence, job.frame, source, error)) return {error};
+
+  std::vector<pav_model::FidelityMacroblock> list;
+  for (const ParsedMacroblock& mb : picture.macroblocks) {
+    pav_model::FidelityMacroblock entry;
+    entry.type   = model_type(mb.type);
+    entry.qp     = mb.qp;
+    entry.exempt = mb.largest_level >= 2063;
+    list.push_back(entry);
+  }
+  pav_model::JobConfig       config = pav_model::decode_job(job_registers(job));
+  pav_model::FidelitySettings settings;
+  settings.chroma_qp_offset      = picture.chroma_qp_offset;
+  settings.skip_threshold        = config.skip_threshold;
+  settings.skip_threshold_chroma = config.skip_threshold_chroma;
+  pav_model::FidelityReport report = pav_model::check_fidelity(to_model_picture(source), recon, list, settings);
+
+  ++summary.frames;
+  summary.bounded += unsigned(report.bounded);
+  if (report.bounded != 0 && report.psnr[0] < summary.lowest_psnr) {
+    summary.lowest_psnr = report.psnr[0];
+    summary.psnr_floor  = report.psnr_floor[0];
+  }
+  summary.worst_rms  = std::max(summary.worst_rms, report.worst_rms);
+  summary.worst_mean = std::max(summary.worst_mean, report.worst_mean);
+
+  // The first few lines show the pattern
+  constexpr size_t kShown = 4;
+  std::vector<std::string> errors(report.errors.begin(),
+                                  report.errors.begin() + long(std::min(kShown, report.errors.size())));
+  if (report.errors.size() > kShown) {
+    errors.push_back("and " + std::to_string(report.errors.size() - kShown) + " more over their bounds");
+  }
+  return errors;
+}
+
 }  // namespace
+
+std::vector<std::string> unmet_fidelity(const CaseNeeds& needs, const FidelitySummary& fidelity) {
+  if (!needs.fidelity || fidelity.frames != 0) return {};
+  return {"no reconstruction was held to the source bounds"};
+}
 
 std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frames,
                                             const std::vector<JobSpec>& jobs, const std::string& stem,
-                                            int search_range_x, std::set<std::string>& cover_hit) {
+                                            int search_range_x, std::set<std::string>& cover_hit,
+                                            FidelitySummary& fidelity, std::vector<ParsedPicture>* parsed_runs) {
   std::vector<std::string> errors;
   size_t                   start = 0;
   unsigned                 run   = 0;
@@ -537,6 +795,7 @@ std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frame
         errors.push_back(name + ": " + line);
       }
       for (const ParsedPicture& picture : parsed) record_intra4x4_cover(picture, cover_hit);
+      if (parsed_runs != nullptr) parsed_runs->insert(parsed_runs->end(), parsed.begin(), parsed.end());
       for (size_t index = start; index < end; ++index) {
         std::string line  = parse_disagreement(parsed[index - start], *frames[index].model);
         bool        equal = *frames[index].bytes == frames[index].model->bytes;
@@ -545,6 +804,15 @@ std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frame
         } else if (!equal) {
           errors.push_back("frame " + std::to_string(index) + ": first decision that differs from the model: " +
                            (line.empty() ? std::string("none, every type and vector agrees") : line));
+        }
+      }
+      for (size_t index = start; index < end; ++index) {
+        const ParsedPicture& picture = parsed[index - start];
+        if (!unfiltered_picture(picture)) continue;
+        const pav_model::Picture recon = frames[index].recon != nullptr ? to_model_picture(*frames[index].recon)
+                                                                        : frames[index].model->recon;
+        for (const std::string& line : fidelity_errors(picture, jobs[frames[index].job], recon, fidelity)) {
+          errors.push_back("frame " + std::to_string(index) + ": source fidelity: " + line);
         }
       }
     }
@@ -697,6 +965,45 @@ std::vector<std::string> unmet_cover(const CaseNeeds& needs, const std::set<std:
   return unmet;
 }
 
+namespace {
+
+// Macroblock 0 of the first picture sees no neighbour, so its inputs are the
+// same under both entropy modes. Its CAVLC length comes from a second model
+// run of the same job with ENTROPY_MODE 0.
+void unmet_bound_needs(const std::vector<pav_model::FrameResult>& frames, const std::vector<JobSpec>& jobs,
+                       std::vector<std::string>& unmet) {
+  if (frames.empty() || jobs.empty() || frames[0].macroblocks.empty()) {
+    unmet.push_back("no first picture to check the I_PCM bound on");
+    return;
+  }
+  JobSpec     cavlc = jobs[0];
+  Nv12        source;
+  std::string error;
+  cavlc.coding &= ~coding(1, 0, 0, 0, 0);
+  if (!load_frame(cavlc.sequence, cavlc.frame, source, error)) {
+    unmet.push_back(error);
+    return;
+  }
+  ModelStream                  model(64);
+  pav_model::FrameResult       other  = model.encode(cavlc, source);
+  const pav_model::MbRecord&   plain  = other.macroblocks[0];
+  const pav_model::MbRecord&   coded  = frames[0].macroblocks[0];
+  const int                    limit  = static_cast<int>(jobs[0].ipcm_limit & 0xFFFFu);
+  std::printf("    macroblock 0: CAVLC length %d (%s), CABAC bound %d (%s), IPCM_LIMIT %d\n", plain.syntax_bits,
+              plain.type == pav_model::MbType::I_PCM ? "I_PCM" : "coded", coded.syntax_bits,
+              coded.type == pav_model::MbType::I_PCM ? "I_PCM" : "coded", limit);
+  if (plain.type == pav_model::MbType::I_PCM || plain.syntax_bits > limit) {
+    unmet.push_back("macroblock 0 is over IPCM_LIMIT under CAVLC (" + std::to_string(plain.syntax_bits) + " bits)");
+  }
+  if (coded.syntax_bits <= limit) {
+    unmet.push_back("the CABAC bound of macroblock 0 is within IPCM_LIMIT (" + std::to_string(coded.syntax_bits) +
+                    " bits)");
+  }
+  if (coded.type != pav_model::MbType::I_PCM) unmet.push_back("macroblock 0 is not I_PCM under CABAC");
+}
+
+}  // namespace
+
 std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
                                      const std::vector<JobSpec>& jobs) {
   bool ipcm            = false;
@@ -729,6 +1036,7 @@ std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<p
 
   std::vector<std::string> unmet;
   for (const std::string& line : rate_errors(needs, frames, jobs)) unmet.push_back(line);
+  if (needs.ipcm_cabac_only) unmet_bound_needs(frames, jobs, unmet);
   if (needs.ipcm && !ipcm) unmet.push_back("no macroblock was coded as I_PCM");
   if (needs.skip_then_intra && !skip_then_intra) {
     unmet.push_back("no early-skip macroblock is followed by an intra one");
@@ -739,6 +1047,49 @@ std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<p
                     " edge");
   }
   for (const std::string& line : unmet_skip_needs(needs, frames, jobs)) unmet.push_back(line);
+  return unmet;
+}
+
+std::vector<std::string> unmet_stream_needs(const CaseNeeds& needs, const std::vector<ParsedPicture>& pictures) {
+  std::vector<std::string> unmet;
+  if (needs.long_suffix_bins == 0 && !needs.ipcm_mid_slice) return unmet;
+  if (pictures.empty()) {
+    unmet.push_back("no parsed picture to measure the stream conditions on");
+    return unmet;
+  }
+  int  longest[2]   = {-1, -1};  // IDR, P
+  bool mid_pcm[2]   = {false, false};
+  bool present[2]   = {false, false};
+  for (const ParsedPicture& picture : pictures) {
+    int kind = picture.p ? 1 : 0;
+    if (!picture.idr && !picture.p) continue;
+    present[kind] = true;
+    for (size_t index = 0; index < picture.suffix_bins.size(); ++index) {
+      if (picture.suffix_bins[index] != 0) longest[kind] = std::max(longest[kind], static_cast<int>(index));
+    }
+    for (size_t index = 0; index + 1 < picture.macroblocks.size(); ++index) {
+      mid_pcm[kind] |= picture.macroblocks[index].type == ParsedType::kPcm;
+    }
+  }
+  const char* names[2] = {"IDR", "P"};
+  for (int kind = 0; kind < 2; ++kind) {
+    if (!present[kind]) {
+      unmet.push_back(std::string("no ") + names[kind] + " picture was parsed");
+      continue;
+    }
+    if (needs.long_suffix_bins != 0) {
+      std::printf("    longest coeff_abs_level_minus1 suffix in the %s pictures: %d bins\n", names[kind],
+                  longest[kind]);
+      if (longest[kind] < needs.long_suffix_bins) {
+        unmet.push_back(std::string("no coeff_abs_level_minus1 suffix of ") + std::to_string(needs.long_suffix_bins) +
+                        " bins or more in the " + names[kind] + " pictures (longest " +
+                        std::to_string(std::max(longest[kind], 0)) + ")");
+      }
+    }
+    if (needs.ipcm_mid_slice && !mid_pcm[kind]) {
+      unmet.push_back(std::string("no I_PCM macroblock ahead of the last one in the ") + names[kind] + " pictures");
+    }
+  }
   return unmet;
 }
 

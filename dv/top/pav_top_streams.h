@@ -12,6 +12,7 @@
 
 #include "pav_model.h"
 #include "pav_top_frames.h"
+#include "pav_top_parse.h"
 #include "pav_top_regs.h"
 
 namespace pav_top {
@@ -61,8 +62,30 @@ struct CaseNeeds {
   int  first_window = -1;
   bool chroma_skip_rejected      = false;  // early skips coded with residual on Cb, on Cr and on both
   bool half_sample_skip_rejected = false;  // early skip at a half-sample vector coded with residual
+  bool fidelity                  = false;  // some reconstruction held to the source bounds
   // Intra 4x4 cover points that the parse of the case's own stream must hit
   std::vector<std::string> cover;
+
+  // Measured on the stream by the harness's own parser
+  int  long_suffix_bins = 0;      // an IDR and a P picture each hold a coeff_abs_level_minus1
+                                  // suffix of at least this many bins (CABAC)
+  bool ipcm_mid_slice   = false;  // an IDR and a P picture each hold an I_PCM macroblock that
+                                  // is not the last of the slice
+
+  // Macroblock 0 of the first picture is within IPCM_LIMIT by its CAVLC length
+  // and above it by its CABAC bound, and is I_PCM (CABAC)
+  bool ipcm_cabac_only  = false;
+};
+
+// Rate control checks made on the coded stream itself, never on the model
+struct RateChecks {
+  bool     buffer         = false;  // the CPB never overflows nor underflows
+  bool     windows        = false;  // CBR one-second windows within 5% of the bit rate
+  unsigned first_window   = 10;     // first picture, after the rate settings took effect, of a window
+  bool     refresh        = false;  // the refresh column of every P picture is intra
+  int      recovery_from  = -1;     // a decode from this P picture on equals the reconstruction
+                                    // once one refresh period has passed
+  bool     frame_settings = false;  // size, picture type, slice QP and filler follow each job
 };
 
 struct StreamCase {
@@ -70,6 +93,7 @@ struct StreamCase {
   std::string          group;
   std::vector<JobSpec> jobs;
   CaseNeeds            needs;
+  RateChecks           rate;
 
   // Memory and software behaviour of the design run
   uint32_t ring_size        = 0x00080000;
@@ -81,8 +105,10 @@ struct StreamCase {
 };
 
 // Every sequence case of the top level, in groups "stream" (sizes and
-// sources), "corner" (QP corners, I_PCM, far-off vectors) and "robust" (ring,
-// errors, reset, configuration changes, memory timing)
+// sources), "corner" (QP corners, I_PCM, far-off vectors), "robust" (ring,
+// errors, reset, configuration changes, memory timing), "cabac" (the same
+// kinds of case under CABAC) and "encode" (short CABAC cases that also run at
+// the 64-bit bus build)
 const std::vector<StreamCase>& stream_cases();
 
 // Jobs of one sequence file, every frame with the same settings
@@ -140,7 +166,22 @@ std::vector<std::string> unmet_needs(const CaseNeeds& needs, const std::vector<p
 std::vector<std::string> unmet_skip_needs(const CaseNeeds& needs, const std::vector<pav_model::FrameResult>& frames,
                                           const std::vector<JobSpec>& jobs);
 
+// The stimulus conditions a case needs, measured on the parsed stream. A case
+// that needs them and has no parsed picture fails.
+std::vector<std::string> unmet_stream_needs(const CaseNeeds& needs, const std::vector<ParsedPicture>& pictures);
+
 pav_model::Picture to_model_picture(const Nv12& frame);
+
+// Reconstructions held to the source bounds of the quantization, in frames
+// where no edge is filtered
+struct FidelitySummary {
+  unsigned frames      = 0;
+  unsigned bounded     = 0;     // macroblocks under the quantization bounds
+  double   lowest_psnr = 99.0;  // lowest luma PSNR of a frame
+  double   psnr_floor  = 0;     // that frame's floor
+  double   worst_rms   = 0;     // largest RMS and mean errors over their bounds
+  double   worst_mean  = 0;
+};
 
 // One frame that ended with a status record, as seen by the decoder checks
 struct CodedFrame {
@@ -156,11 +197,20 @@ struct CodedFrame {
 // reset or size change, decodes each run and compares every picture with the
 // model's reconstruction and the design's. Each run is also parsed down to its
 // coded vectors and intra 4x4 modes, and the vectors must stay in range. The
-// intra 4x4 cover points of the parsed pictures are added to cover_hit.
-// Returns one line per error.
+// intra 4x4 cover points of the parsed pictures are added to cover_hit, and
+// the parsed pictures of every run that parses are appended to parsed_runs,
+// if given. Where no edge of a picture is filtered, the reconstruction (the
+// design's, or the model's without a design) is held to the source bounds of
+// the model's check_fidelity with the types and QPs of the parse. Returns one
+// line per error.
 std::vector<std::string> check_decoded_runs(const std::vector<CodedFrame>& frames,
                                             const std::vector<JobSpec>& jobs, const std::string& stem,
-                                            int search_range_x, std::set<std::string>& cover_hit);
+                                            int search_range_x, std::set<std::string>& cover_hit,
+                                            FidelitySummary& fidelity,
+                                            std::vector<ParsedPicture>* parsed_runs = nullptr);
+
+// One line for a case that needs the source bounds and held no frame to them
+std::vector<std::string> unmet_fidelity(const CaseNeeds& needs, const FidelitySummary& fidelity);
 
 // One line per cover point that the case needs and its stream did not hit
 std::vector<std::string> unmet_cover(const CaseNeeds& needs, const std::set<std::string>& cover_hit);

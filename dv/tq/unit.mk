@@ -17,7 +17,7 @@ TQ_INTRA_FILES := $(addprefix $(RTL)/intra/,pav_intra_pkg.sv pav_intra4_recon.sv
 TQ_FILES := -f $(RTL)/pav_common.f -f $(RTL)/pav_sram_models.f $(TQ_EC_FILES) $(TQ_INTRA_FILES) \
             -f $(RTL)/pav_tq.f \
             dv/tq/pav_tq_tb.sv dv/tq/pav_tq_dpi.cpp dv/model/pav_transform.cpp dv/model/pav_intra.cpp \
-            dv/model/pav_cavlc.cpp
+            dv/model/pav_cavlc.cpp dv/model/pav_cabac.cpp
 
 .PHONY: test-tq
 test-tq:

@@ -93,6 +93,26 @@ def camera_sequence(args):
 
 
 # -----------------------------------------------------------------------------
+# Scene cut: a second camera on its own texture takes over at frame CUT
+# -----------------------------------------------------------------------------
+def cut_sequence(args):
+    before = Texture(args.seed)
+    after = Texture(args.after_seed)
+    rng = np.random.default_rng(args.seed + 1)
+    frames = []
+    for index in range(args.frames):
+        if index < args.cut:
+            frames.append(camera_frame(before, args.width, args.height, args.pan_x * index,
+                                       args.pan_y * index, args.rotate * index, args.noise, rng))
+        else:
+            step = index - args.cut
+            frames.append(camera_frame(after, args.width, args.height, args.after_pan_x * step,
+                                       args.after_pan_y * step, args.after_rotate * step,
+                                       args.after_noise, rng))
+    return frames
+
+
+# -----------------------------------------------------------------------------
 # Shifts past the edges: each frame is the previous one moved by a whole-sample
 # vector with edge repetition, which is what a decoder predicts from
 # -----------------------------------------------------------------------------
@@ -371,13 +391,58 @@ def text_sequence(args):
         frames.append(nv12(to_bytes(luma), cb, cr))
     return frames
 
+
+# -----------------------------------------------------------------------------
+# Macroblock checkerboard of black and white, with Cb and Cr at opposite
+# extremes. The chroma checkerboard is inverted every frame while the luma
+# stays, so the intra and the inter prediction of chroma are always the
+# opposite colour and the chroma DC levels are as large as they can be.
+# -----------------------------------------------------------------------------
+def checker_sequence(args):
+    rows, columns = np.mgrid[0:args.height, 0:args.width]
+    chroma_rows, chroma_columns = np.mgrid[0:args.height // 2, 0:args.width // 2]
+    frames = []
+    for index in range(args.frames):
+        luma = ((rows // 16 + columns // 16) % 2) * 255
+        cb = ((chroma_rows // 8 + chroma_columns // 8 + index) % 2) * 255
+        frames.append(nv12(luma.astype(np.uint8), cb.astype(np.uint8), (255 - cb).astype(np.uint8)))
+    return frames
+
+
+# -----------------------------------------------------------------------------
+# Textured picture with uniform noise in chosen macroblocks, which exceed the
+# I_PCM limit under CABAC while their neighbours stay far below it
+# -----------------------------------------------------------------------------
+def noise_patch_sequence(args):
+    texture = Texture(args.seed)
+    rng = np.random.default_rng(args.seed + 1)
+    frames = []
+    for index in range(args.frames):
+        shift = args.pan_x * index
+        rows, columns = np.mgrid[0:args.height, 0:args.width].astype(np.float64)
+        luma = to_bytes(0.25 * (texture.luma(columns + shift, rows) - 128.0) + 128.0)
+        rows, columns = np.mgrid[0:args.height // 2, 0:args.width // 2].astype(np.float64)
+        cb = to_bytes(texture.chroma(2 * columns + 0.5 + shift, 2 * rows + 0.5, 0))
+        cr = to_bytes(texture.chroma(2 * columns + 0.5 + shift, 2 * rows + 0.5, 1))
+        for row in range(args.height // 16):
+            for column in range(args.width // 16):
+                if (3 * column + row + index) % 5 != 2:
+                    continue
+                top, left = 16 * row, 16 * column
+                luma[top:top + 16, left:left + 16] = rng.integers(0, 256, (16, 16))
+                cb[top // 2:top // 2 + 8, left // 2:left // 2 + 8] = rng.integers(0, 256, (8, 8))
+                cr[top // 2:top // 2 + 8, left // 2:left // 2 + 8] = rng.integers(0, 256, (8, 8))
+        frames.append(nv12(luma, cb, cr))
+    return frames
+
+
 # -----------------------------------------------------------------------------
 # Command line
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="Write a synthetic raw NV12 sequence")
-    parser.add_argument("kind", choices=["camera", "edges", "skipintra", "noise", "directions", "text",
-                                         "colour", "stripes"])
+    parser.add_argument("kind", choices=["camera", "cut", "edges", "skipintra", "noise", "directions",
+                                         "text", "colour", "stripes", "checker", "noisepatch"])
     parser.add_argument("output")
     parser.add_argument("--width", type=int, required=True)
     parser.add_argument("--height", type=int, required=True)
@@ -387,6 +452,12 @@ def main():
     parser.add_argument("--pan-y", type=float, default=0.0)
     parser.add_argument("--rotate", type=float, default=0.0, help="degrees per frame")
     parser.add_argument("--noise", type=float, default=0.0, help="luma noise, standard deviation")
+    parser.add_argument("--cut", type=int, default=0, help="first frame of the second scene")
+    parser.add_argument("--after-seed", type=int, default=2)
+    parser.add_argument("--after-pan-x", type=float, default=0.0)
+    parser.add_argument("--after-pan-y", type=float, default=0.0)
+    parser.add_argument("--after-rotate", type=float, default=0.0)
+    parser.add_argument("--after-noise", type=float, default=0.0)
     args = parser.parse_args()
     if args.width % 2 or args.height % 2:
         sys.exit("width and height must be even")
@@ -395,9 +466,10 @@ def main():
         if args.pan_x % 2 or args.pan_y % 2:
             sys.exit("edge shifts must be even, so chroma moves by whole samples")
 
-    generators = {"camera": camera_sequence, "edges": edge_sequence, "skipintra": skip_intra_sequence,
-                  "noise": noise_sequence, "directions": direction_sequence, "text": text_sequence,
-                  "colour": colour_sequence, "stripes": stripe_sequence}
+    generators = {"camera": camera_sequence, "cut": cut_sequence, "edges": edge_sequence,
+                  "skipintra": skip_intra_sequence, "noise": noise_sequence, "directions": direction_sequence,
+                  "text": text_sequence, "colour": colour_sequence, "stripes": stripe_sequence,
+                  "checker": checker_sequence, "noisepatch": noise_patch_sequence}
     frames = generators[args.kind](args)
     with open(args.output, "wb") as output:
         for frame in frames:

@@ -75,9 +75,10 @@ router, the simulator and the equivalence checker are kept in `tools/`.
 
 The top-level tests of `make test` are `test-top` (registers, queues,
 interrupt, resets and races), `test-top-encode` (short encodes against the
-model at the default and the 64-bit bus build), `test-top-streams` (the
-sequence, corner, robustness and intra 4x4 cases of `doc/test_plan.rst`, the
-corner and robustness cases at a second seed),
+model at the default and the 64-bit bus build, with two short CABAC
+sequences), `test-top-streams` (the sequence, corner, robustness, intra 4x4,
+CABAC and short rate control cases of `doc/test_plan.rst`, the corner and
+robustness cases at a second seed),
 `test-top-cases-model` (the same cases on the model alone), `test-top-rate`
 (CBR and column refresh against the model, with the CPB and one-second window
 checks) and `test-top-measure` (the figures of the requirements). Their sequences are
@@ -96,12 +97,13 @@ row runs after its unit test has passed. The transform and deblocking
 testbenches are built with `--unroll-count 4`, because Verilator otherwise
 unrolls their checking loops into 12 MB and 7 MB of C++.
 
-Two further targets are not part of `make check` yet, because of their run
-time (known issues):
+Three further targets are not part of `make check` yet, because of their
+run time (known issues):
 
 ```
 make coverage
 make formal
+make test-top-rc-long
 ```
 
 `make coverage` runs the tests of `make test` again with Verilator's line
@@ -111,7 +113,9 @@ branch points), merges the databases and reports line and branch coverage of
 90% of lines or branches, on a cover point that was never hit, and on a
 missing database or report section. `make formal` runs the SymbiYosys proofs
 of `dv/formal` and fails unless every proof passes. Both are described in
-sections 4 and 5 of the test plan.
+sections 4 and 5 of the test plan. `make test-top-rc-long` runs the CBR
+and VBR cases of 60 pictures at 320x240 of section 3.7 of the test plan, on
+the model and then on the design.
 
 ## Status
 
@@ -136,6 +140,22 @@ SAD that passed. The corner and robustness cases run at seeds 1 and 2, which
 differ in memory latency and back-pressure, initial state and the timing of
 register accesses and polls. `make test-top-seeds` runs any case at further
 seeds.
+The CABAC cases (the group `cabac` of `make test-top-streams`, two cases of
+`make test-top-encode` and two measurements) pass on the design.
+
+Because the model, the design and ffmpeg can agree on a reconstruction that a
+rule of the specification has made wrong, reconstructions are also held to
+the source. The bounds follow from the quantization arithmetic of the
+standard (section 2 of `doc/test_plan.rst`) and apply wherever no edge is
+filtered. `make test-model` checks that the intra 16x16 luma DC, chroma DC
+and 4x4 paths have unit gain. `make test-model-ffmpeg` holds the picture
+before deblocking of every frame of its cases to the bounds, and codes six
+sequences of `dv/tests/cases` at QP 0 (CAVLC and CABAC) and QP 26 (loop
+filter off) against them. `make test-top-cases-model` holds the model's
+picture before deblocking to them in every frame of every top-level case,
+and the top-level harness holds the design's reconstruction to them in every
+picture where no edge is filtered, with new cases at QP 0 (`qp0_testsrc`)
+and with the loop filter off (`unfiltered_testsrc`, `unfiltered_pan_crop`).
 
 Intra 4x4 macroblocks (I_NxN) are coded in I and P pictures. The intra
 search chooses the sixteen modes and `J_I4` in S2, mode decision weighs
@@ -164,14 +184,14 @@ The following table gives the state of each part.
 | Intra search | 16x16, chroma and 4x4 modes | `make test-intra` |
 | Mode decision | built, with the forced-intra and forced-skip inputs | `make test-md` |
 | Motion compensation | built | `make test-mc` |
-| Transform, quantization, reconstruction | built with the CAVLC length, the I_PCM re-coding and the intra 4x4 loop | `make test-tq` |
+| Transform, quantization, reconstruction | built with the CAVLC length, the CABAC bound, the I_PCM re-coding and the intra 4x4 loop | `make test-tq` |
 | Deblocking and reconstruction writer | built | `make test-dbk` |
-| Entropy coder (CAVLC), headers, ring writer | built | `make test-ec` |
-| CABAC arithmetic coder and context store | built, not yet instantiated by the entropy coder | `make test-ec-cabac` |
-| CABAC binarizer | built, not yet instantiated in the entropy coder | `make test-ec-cabac-bin` |
+| Entropy coder (CAVLC and CABAC), headers, ring writer | built, CABAC bit counts for rate control open (known issue 17) | `make test-ec` |
+| CABAC arithmetic coder and context store | built, in the entropy coder | `make test-ec-cabac` |
+| CABAC binarizer | built, in the entropy coder | `make test-ec-cabac-bin` |
 | Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh; without the forced modes of the frame bit limit | `make test-rc`, `make test-top-rate` |
 | Whole encoder, I and P pictures, CAVLC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
-| CABAC slice data in the entropy coder, forced modes of rate control | specified, not built | none |
+| Forced modes of rate control | specified, not built | none |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac`, `make test-model-rate` |
 
 ## Measured results
@@ -187,6 +207,7 @@ per unit in `tools/README.rst`.
 |---|---|---|---|
 | Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 338.9 cycles | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
+| Entropy stage under CABAC, P frames of 640x360 at 60-cycle latency | 360 cycles per macroblock | 45.2 cycles from start to done (all stages 361.2) | `make test-top-measure` |
 | Search, intra and transform enables on a static scene | 20% of cycles each | integer search 18.6%, fractional search 0.0%, intra search 0.8%, transform 46.5% (one missed) | `make test-top-measure` |
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 318 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
@@ -198,10 +219,10 @@ per unit in `tools/README.rst`.
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 19 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (transform with intra 4x4) and 0.03 ns (integer search), 0.09 ns for mode decision and 0.10 ns for the intra search after intra 4x4, the other units not repeated on the merged tree. The CABAC coder on its own meets it with 0.24 ns, rate control with 0.20 ns | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec-cabac`, `make synth-rc` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, and the transform with intra 4x4, the CABAC bound and the luma DC change) and 0.04 ns (integer search), 0.10 ns for the intra search after intra 4x4, 0.24 ns for the entropy coder with both CABAC modules, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
 | Line and branch coverage of `rtl/` | 90% | 98.3% of lines, 97.8% of branches, 31 cover points hit, on an earlier tree, before the full fractional search, the transform's length report and the window cache changes were merged | `make coverage` |
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
-| One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -1.96% worst (CAVLC), -2.87% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
+| One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -3.12% worst (CAVLC), -3.12% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
 | Formal proofs | every proof passes | 6 of 6 pass, 4 unbounded and 2 bounded (depths in the test plan) | `make formal` |
 | Wall time of `make check` from a clean clone, 8 cores | 10 minutes | 8 min 51 s and 11 min 8 s of wall time in two runs (54 and 67 min of CPU time), so the aim is not always met | `.ci/run` |
 
@@ -256,17 +277,19 @@ Each line gives an open point and its reason.
 6. CBR holds the one-second band by the picture targets, the frame and
    macroblock QP and filler, and forces macroblocks only against CPB
    underflow (`doc/encoder.rst` sections 9.4 and 9.5). At a scene cut the
-   band is exceeded for up to one second: +39.7% for a detailed scene after
+   band is exceeded for up to one second: +40.25% for a detailed scene after
    a static one at 320x240 and 300 kbit/s (`make test-model-rate`, a case
-   that checks the CPB only). At 5 pictures per second an IDR picture of a
-   period of 12 exceeds the band by 6.8% (`make test-model-ffmpeg`, case
-   `cbr_128x96`, listed in `dv/model/known_failures.tsv`).
+   that checks the CPB only).
 7. The window cache profile that `make test-ime` uses was measured with
    testbench readers, not with the real units, and the integer search takes
    318 of its 320 cycles under it.
 8. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
-   transform, 0.04 ns for the integer search. Rate control met it with 0.08 ns
-   and 0.20 ns in two runs of `make synth-rc` on nearly the same design.
+   transform, 0.04 ns for the integer search. The transform gave 0.02 to
+   0.18 ns in the runs of `make synth-tq` as its CABAC length bound changed,
+   and 0.01 ns after the luma DC change, with the latest path in the length
+   report. Rate control met
+   it with 0.08 ns and 0.20 ns in two runs of `make synth-rc` on nearly the
+   same design.
 9. The synthesis warning check of `make synth` waives a read past the end of
    an array in the transform and constant register bits in several units,
    listed in `tools/synth_waivers.tsv`. Those of the transform are listed as
@@ -282,7 +305,8 @@ Each line gives an open point and its reason.
 11. A forced intra macroblock is not searched by the fractional search, which
     writes zero vectors with the largest cost into its entry. Mode decision
     chooses intra 16x16 for it by its forced-intra input. The refresh column
-    runs at the top level in VBR only (`make test-top-rate`).
+    runs at the top level in VBR (`make test-top-rate`) and at fixed QP
+    (`rc_refresh_128x96` of `make test-top-streams`).
 12. `make coverage` and `make formal` are not part of `make check`. Under
     the load of a shared machine they took 77 and 15 minutes of wall time,
     against the half hour that CI aims at. The coverage figure was measured
@@ -302,41 +326,63 @@ Each line gives an open point and its reason.
     `dv/mutants/known.tsv` as well. M83 and M89 survive `make test-rc`. Each
     sends a value through a branch that assigns the same value (a QP equal to
     QP_MAX, a shortfall of 0), so both look equivalent by reading, but no
-    proof has been run. They are listed in `dv/mutants/known.tsv`.
-14. The top-level cases of section 3.7 of the test plan are not written:
-    CABAC I_PCM at QP 0 and the two CBR cases of scene changes (these two run
-    on the model in `make test-model-rate`; the design runs CBR on the pan in
-    `make test-top-rate`). The sequence, intra 4x4 and rate groups run at
+    proof has been run. They are listed in `dv/mutants/known.tsv`. M95
+    survives `make test-ec`: it sets the value of the zero-length raw
+    element that flushes the packer at the CABAC slice end, and a raw
+    element leaves only as many bytes as its length, so it looks equivalent
+    by reading. No proof has been run, and it is listed in
+    `dv/mutants/known.tsv`.
+14. The sequence, intra 4x4, CABAC and rate groups of the top level run at
     seed 1 only.
 15. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 16. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
-17. The CABAC coder forwards an ELEM_MB_END mark once every bit written
-    before it (clause 9.3.4.2 PutBit order) has left, so a bit count taken at
-    the mark counts written bits. `bits(k)` of `doc/encoder.rst` section 9.2
-    counts renormalization shifts instead. The two differ by the outstanding
-    bits, by the first bit of each engine start, which is never written, and
-    by the three bits that end a flush. The entropy coder must derive
-    `bits(k)` another way before rate control other than fixed QP runs under
-    CABAC. CBR and VBR run at the top level under CAVLC only.
-18. Deliberate test bugs M71, M78 and M81 of `dv/mutants/table.tsv` survive
-    `make test-intra`, `make test-tq` and `make test-md`. M71 adds a loop
-    pass that writes past the source block of the intra 4x4 search, and M78
-    writes a fifth left mode that does not exist. Simulation drops both
-    writes, so both look equivalent. M81 keeps the cost pipeline of mode
-    decision from clearing on an abort, which no test shows, because the
-    pipeline empties itself within five cycles and the testbench starts no
-    macroblock that soon after an abort. No equivalence proof has been run
-    for any of them and both waivers are used. They are listed in
-    `dv/mutants/known.tsv`.
-19. `rtl/tq/pav_tq.sv` holds about 680 lines of logic since the intra 4x4
-    loop was added, past the 600-line split of the house style. Its sequencer
-    has not been split out yet.
-20. The cover points of the intra 4x4 search checker (`pav_intra4_chk`) were
+17. Under CABAC the bit count that the entropy coder reports to rate control
+    is not `bits(k)` of `doc/encoder.rst` section 9.2. The coder forwards an
+    ELEM_MB_END mark once every bit written before it has left, so the count
+    taken at the mark is of written bits, while `bits(k)` counts
+    renormalization shifts. The two differ by the outstanding bits, by the
+    first bit of each engine start, which is never written, and by the three
+    bits that end a flush. `make test-ec` compares every count with the
+    model's and reports the differing CABAC counts as KNOWN (180 counts in
+    each of its two runs). The coder must report the bits it has counted
+    but not written at each mark before CBR or VBR runs under CABAC. CBR and
+    VBR run at the top level under CAVLC only.
+18. Deliberate test bugs M71, M78, M81 and M102 of `dv/mutants/table.tsv`
+    survive their tests (`make test-intra` for M71, `make test-md` for M81,
+    `make test-tq` for the others). M71 adds a loop pass that writes past the
+    source block of the intra 4x4 search, M78 writes a fifth left mode that
+    does not exist, and M102 writes a seventeenth product in the transform's
+    quantizer. Simulation drops these writes, so they look equivalent. M81
+    keeps the cost pipeline of mode decision from clearing on an abort, which
+    no test shows, because the pipeline empties itself within five cycles and
+    the testbench starts no macroblock that soon after an abort. No
+    equivalence proof has been completed for any of them (one for M102 did
+    not finish within ten minutes) and both waivers are used. They are
+    listed in `dv/mutants/known.tsv`.
+19. The cover points of the intra 4x4 search checker (`pav_intra4_chk`) were
     not collected, because `make coverage` has not been run since the merge.
     The transform has no cover points for its intra 4x4 loop, and
     `make test-tq` counts the same cases from its expected results instead.
-21. An aborted frame is counted by rate control when the abort comes after
+20. An aborted frame is counted by rate control when the abort comes after
     the frame's access unit size has reached it, and the model is not run on
     such a case. No top-level case aborts a CBR or VBR frame.
+22. The rate control cases of section 3.7 of the test plan pass on the
+    model. On the design, `rc_vbr_peak_128x96`, `rc_vbr_peak_320x240` and
+    `rc_cbr_detail_after_static_320x240` differ from the model where the
+    model lifts the macroblock QP to 51 near the frame's bit limit (encoder
+    specification, section 9.5), and the design's stream of
+    `rc_vbr_peak_320x240` underflows the CPB at 8 pictures from picture 41
+    on. They are listed in `dv/top/known_failures.tsv`. `make
+    test-top-rc-long` is not part of `make check` because its design step
+    takes about 14 minutes.
+23. Column refresh does not let a decoder that starts at a P picture recover
+    within one refresh period (`rc_refresh_recovery_128x96`, listed as a
+    known failure of the model as well). The intra macroblocks of the
+    refresh column are predicted from the column to their left, which the
+    decoder has not refreshed yet, and inter prediction and deblocking carry
+    unrefreshed samples back into refreshed columns. Only column 0, which
+    has no left neighbour, comes out clean in the picture that refreshes it,
+    and the next picture spoils it again. The encoder specification (section
+    9.6) sets no rule against either path.
