@@ -45,7 +45,6 @@ struct ParsedMacroblock {
   int16_t        mv_y[16] = {};
   ParsedIntra4x4 intra4[16];          // raster order, I_NxN only
   int            longest_suffix = 0;  // bins of the longest coeff_abs_level_minus1 suffix (CABAC)
-  int            qp             = 0;  // QP_Y
   int            largest_level  = 0;  // largest level magnitude coded
 };
 
@@ -56,7 +55,6 @@ struct ParsedPicture {
   unsigned                      width_mbs  = 0;
   unsigned                      height_mbs = 0;
   bool                          cabac      = false;
-  int                           slice_qp          = 26;
   int                           chroma_qp_offset  = 0;
   int                           deblock_idc       = 0;
   int                           alpha_offset_div2 = 0;
