@@ -180,7 +180,6 @@ struct Pps {
   bool deblocking_control       = false;
   bool constrained_intra_pred   = false;
   bool redundant_pic_cnt        = false;
-  int  init_qp                  = 26;
   int  chroma_qp_offset         = 0;
 };
 
