@@ -66,8 +66,9 @@ which runs `lint` (Verilator `-Wall` and slang on the default, smallest,
 largest and 64-bit builds), `test` (the unit and top-level tests listed in
 `UNIT_TESTS` of the Makefile, on fixed seeds, with random initial state and
 assertions on), `elab` (the synthesis tool's elaboration with no latch, loop,
-undriven or multiply driven net) and `mutants` (deliberate one-line faults
-that the unit tests must catch, listed in `dv/mutants/table.tsv`). `.ci/run`
+undriven or multiply driven net), `mutants` (deliberate one-line faults
+that the unit tests must catch, listed in `dv/mutants/table.tsv`), `formal`
+and `coverage`. `.ci/run`
 installs the Debian packages it needs (a C++ compiler, ccache, Python with
 NumPy, ffmpeg) and calls `make check`. Verilator, slang, Yosys and
 SymbiYosys come with the machine. The commands of the synthesis tool, the
@@ -97,30 +98,32 @@ row runs after its unit test has passed. The transform and deblocking
 testbenches are built with `--unroll-count 4`, because Verilator otherwise
 unrolls their checking loops into 12 MB and 7 MB of C++.
 
-Three further targets are not part of `make check` yet, because of their
-run time (known issues):
+`make check` also runs `formal` and `coverage`. `make formal` runs the
+SymbiYosys proofs of `dv/formal` and fails unless every proof passes.
+`make coverage` runs the RTL tests of `make test` again, each test target in
+a folder of its own so that they run in parallel, with Verilator's line and
+user coverage (Verilator counts both arms of every `if` and `?:` as branch
+points), merges the databases and reports line and branch coverage of
+`rtl/` per unit and the cover points of the bound checkers. It fails below
+90% of lines or branches, on a cover point that was never hit, and on a
+missing database or report section. Both are described in sections 4 and 5
+of the test plan.
+
+One further target is not part of `make check`, because of its run time:
 
 ```
-make coverage
-make formal
 make test-top-rc-long
 ```
 
-`make coverage` runs the tests of `make test` again with Verilator's line
-and user coverage (Verilator counts both arms of every `if` and `?:` as
-branch points), merges the databases and reports line and branch coverage of
-`rtl/` per unit and the cover points of the bound checkers. It fails below
-90% of lines or branches, on a cover point that was never hit, and on a
-missing database or report section. `make formal` runs the SymbiYosys proofs
-of `dv/formal` and fails unless every proof passes. Both are described in
-sections 4 and 5 of the test plan. `make test-top-rc-long` runs the CBR
-and VBR cases of 60 pictures at 320x240 of section 3.7 of the test plan, on
-the model and then on the design.
+It runs the CBR and VBR cases of 60 pictures at 320x240 of section 3.7 of
+the test plan, on the model and then on the design (about 14 minutes of
+wall time for the design step).
 
 ## Status
 
 Every unit is written as final RTL and runs in the top level. The encoder
-codes I and P pictures with CAVLC end to end. `make test-top-encode` and
+codes I and P pictures end to end with CAVLC and with CABAC, with intra
+16x16, intra 4x4, I_PCM and every P partition. `make test-top-encode` and
 `make test-top-streams` require the stream and the reconstruction of every
 case to equal the reference model's bit for bit, ffmpeg to decode every
 stream without a message, the decoded pictures to equal the design's
@@ -190,8 +193,8 @@ The following table gives the state of each part.
 | CABAC arithmetic coder and context store | built, in the entropy coder | `make test-ec-cabac` |
 | CABAC binarizer | built, in the entropy coder | `make test-ec-cabac-bin` |
 | Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh; without the forced modes of the frame bit limit | `make test-rc`, `make test-top-rate` |
-| Whole encoder, I and P pictures, CAVLC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
-| Forced modes of rate control | specified, not built | none |
+| Whole encoder, I and P pictures, CAVLC and CABAC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
+| Frame bit limit of rate control (QP lift and forced modes) | specified and modelled, not built | none |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac`, `make test-model-rate` |
 
 ## Measured results
