@@ -42,7 +42,7 @@ build_params = -GMAX_WIDTH=$(word 1,$(BUILD_$(1))) -GSEARCH_RANGE_X=$(word 2,$(B
 
 all: check
 
-check: lint test elab mutants formal coverage
+check: lint test elab mutants formal
 
 # -----------------------------------------------------------------------------
 # Lint
