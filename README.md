@@ -124,7 +124,8 @@ wall time for the design step).
 
 Every unit is written as final RTL and runs in the top level. The encoder
 codes I and P pictures end to end with CAVLC and with CABAC, with intra
-16x16, intra 4x4, I_PCM and every P partition. `make test-top-encode` and
+16x16, intra 4x4, I_PCM and the P macroblock types of the encoder
+specification. `make test-top-encode` and
 `make test-top-streams` require the stream and the reconstruction of every
 case to equal the reference model's bit for bit, ffmpeg to decode every
 stream without a message, the decoded pictures to equal the design's
