@@ -229,7 +229,7 @@ per unit in `tools/README.rst`.
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -3.12% worst (CAVLC), -3.12% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
 | Formal proofs | every proof passes | 7 of 7 pass, 5 unbounded (k-induction or PDR) and 2 bounded (depths in the test plan) | `make formal` |
-| Wall time of `make check` from a clean clone, 8 cores | 10 minutes | not measured on the final tree without coverage; a run with coverage in `make check` took 30 min 34 s of wall time (196 min of CPU time) and stopped at the coverage failure, with every other target passing, so the aim is missed | `.ci/run` |
+| Wall time of `make check` from a clean clone, 8 cores | 10 minutes | 23 min 32 s of wall time for `.ci/run` on the final tree (coverage not included), so the aim is missed | `.ci/run` |
 
 ## Known issues
 
