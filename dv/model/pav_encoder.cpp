@@ -740,6 +740,7 @@ void FrameCoder::code_macroblock(int mb_x, int mb_y, BitWriter &slice) {
     record.mv_y[k] = int16_t(state.mv[k].y);
   }
   record.forced        = forced;
+  record.lifted        = lifted_;
   record.rate_qp       = current_qp_;
   record.skip_vector_x = int16_t(search.skip_vector.x);
   record.skip_vector_y = int16_t(search.skip_vector.y);
@@ -765,6 +766,7 @@ void FrameCoder::code_macroblock(int mb_x, int mb_y, BitWriter &slice) {
 // -----------------------------------------------------------------------------
 bool FrameCoder::rate_control(int index) {
   current_qp_ = frame_qp_;
+  lifted_     = false;
   if (!rate_.enabled) return false;
 
   const int     delay = 8;
@@ -799,7 +801,10 @@ bool FrameCoder::rate_control(int index) {
   const int64_t remaining2 =
       2 * rate_.hard_limit - frame_rate * (2 * rate_.header_bits + 2 * spent + 3 * reserve);
   if (remaining2 < 3 * frame_rate * rate_.rmax) return true;
-  if (remaining2 < 3 * frame_rate * delay * rate_.rmax) current_qp_ = 51;
+  if (remaining2 < 3 * frame_rate * delay * rate_.rmax) {
+    current_qp_ = 51;
+    lifted_     = true;
+  }
   return false;
 }
 

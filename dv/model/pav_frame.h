@@ -193,6 +193,7 @@ class FrameCoder {
   int                 refresh_column_;
   RateContext         rate_;
   int                 current_qp_ = 0;
+  bool                lifted_     = false;
   std::vector<int64_t> bits_after_;  // slice data bits once each macroblock is coded
   size_t              slice_data_start_ = 0;
 

@@ -442,6 +442,7 @@ struct MbRecord {
   int16_t mv_y[16];
   bool    early_skip;
   bool    forced;        // forced by the frame bit limit of rate control
+  bool    lifted;        // QP lifted to 51 by the frame bit limit
   int     syntax_bits;   // length L of the I_PCM check, 0 for P_Skip
   int     largest_level; // largest coded level magnitude, 0 for P_Skip and I_PCM
   // S1

@@ -20,6 +20,22 @@ namespace {
 int                     failures = 0;
 pav_test::KnownFailures known;
 
+// Forced and lifted macroblocks of one case, from the model's records. A case
+// that stops before its last picture keeps counted false and is printed as
+// missing.
+struct Counts {
+  std::string name;
+  bool        counted         = false;
+  int         pictures        = 0;
+  long        macroblocks     = 0;
+  int         forced_pictures = 0;
+  long        forced_skip     = 0;
+  long        forced_intra    = 0;
+  int         lifted_pictures = 0;
+  long        lifted          = 0;
+};
+std::vector<Counts> table;
+
 // check names a failure that the known-failure list may hold
 void fail(const std::string &name, const std::string &message, const std::string &check = "") {
   if (!check.empty() && known.listed(name, check, message)) return;
@@ -62,6 +78,9 @@ struct Case {
 // drains R / F bits per picture, so F times its level after picture k is
 // F * (a(0) + ... + a(k)) - (k + 1) * R, which must stay within 0 .. F * B.
 void run(const std::string &folder, const Case &test) {
+  table.push_back(Counts());
+  Counts &counts = table.back();
+  counts.name    = test.name;
   std::vector<Picture> frames;
   if (!read_sequence(folder + "/" + test.sequence + ".nv12", test.width, test.height, frames)) {
     fail(test.name, std::string("cannot read sequence ") + test.sequence);
@@ -96,10 +115,24 @@ void run(const std::string &folder, const Case &test) {
     }
     int forced = 0;
     int skips  = 0;
+    int lifted = 0;
     for (const MbRecord &record : result.macroblocks) {
       forced += record.forced;
       skips += record.type == MbType::P_SKIP;
+      lifted += record.lifted;
+      counts.forced_skip += record.forced && record.type == MbType::P_SKIP;
+      counts.forced_intra += record.forced && record.type != MbType::P_SKIP;
     }
+    if (result.macroblocks.size() != size_t((test.width + 15) / 16) * size_t((test.height + 15) / 16)) {
+      fail(test.name, "picture " + std::to_string(index) + " has " + std::to_string(result.macroblocks.size()) +
+                          " macroblock records");
+      return;
+    }
+    counts.pictures++;
+    counts.macroblocks += long(result.macroblocks.size());
+    counts.forced_pictures += forced > 0;
+    counts.lifted_pictures += lifted > 0;
+    counts.lifted += lifted;
     forced_blocks += forced;
     forced_pictures += forced > 0;
     skip_pictures += result.type == FrameType::P && skips == int(result.macroblocks.size());
@@ -109,6 +142,7 @@ void run(const std::string &folder, const Case &test) {
     sizes.push_back(8L * long(result.bytes.size()));
     reference = std::move(result.recon);
   }
+  counts.counted = true;
 
   // CPB bounds from the access unit sizes
   const int  before     = failures;
@@ -153,11 +187,28 @@ void run(const std::string &folder, const Case &test) {
          "window");
 
   std::printf("%s %s: %zu pictures, QP %d..%d, filler %ld bytes, forced %ld macroblocks in %d pictures, "
-              "%d P pictures all P_Skip, worst window %+.2f%% from picture %d, encoder buffer %ld..%ld of "
-              "%u bits\n",
+              "%ld lifted to QP 51 in %d pictures, %d P pictures all P_Skip, worst window %+.2f%% from "
+              "picture %d, encoder buffer %ld..%ld of %u bits\n",
               failures == before ? "ok  " : "FAIL", test.name, sizes.size(), qp_low, qp_high, filler,
-              forced_blocks, forced_pictures, skip_pictures, worst_window, worst_start, level_low / fps,
-              level_high / fps, test.cpb_size);
+              forced_blocks, forced_pictures, counts.lifted, counts.lifted_pictures, skip_pictures, worst_window,
+              worst_start, level_low / fps, level_high / fps, test.cpb_size);
+}
+
+std::string count_text(bool counted, long value) { return counted ? std::to_string(value) : "missing"; }
+
+void print_table() {
+  std::printf("Forced and lifted macroblocks, from the model's records\n");
+  std::printf("%-30s %8s %12s %8s %8s %8s %12s %8s\n", "case", "pictures", "macroblocks", "forced", "P_Skip",
+              "intra", "lifted", "lifted");
+  std::printf("%-30s %8s %12s %8s %8s %8s %12s %8s\n", "", "", "", "pictures", "forced", "forced", "pictures",
+              "to 51");
+  for (const Counts &row : table) {
+    std::printf("%-30s %8s %12s %8s %8s %8s %12s %8s\n", row.name.c_str(),
+                count_text(row.counted, row.pictures).c_str(), count_text(row.counted, row.macroblocks).c_str(),
+                count_text(row.counted, row.forced_pictures).c_str(),
+                count_text(row.counted, row.forced_skip).c_str(), count_text(row.counted, row.forced_intra).c_str(),
+                count_text(row.counted, row.lifted_pictures).c_str(), count_text(row.counted, row.lifted).c_str());
+  }
 }
 
 }  // namespace
@@ -184,6 +235,7 @@ int main(int argc, char **argv) {
     names_run.push_back(test.name);
     run(argv[1], test);
   }
+  print_table();
   known.report_passing(names_run);
   if (failures == 0) {
     std::printf("PASS model_rate\n");
