@@ -391,4 +391,9 @@ std::vector<TestCase>& test_registry() {
   return registry;
 }
 
+std::vector<std::function<void()>>& run_summaries() {
+  static std::vector<std::function<void()>> summaries;
+  return summaries;
+}
+
 }  // namespace pav_top

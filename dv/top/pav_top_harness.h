@@ -177,6 +177,9 @@ struct TestCase {
 
 std::vector<TestCase>& test_registry();
 
+// Summaries printed once every selected test has run, ahead of the verdict
+std::vector<std::function<void()>>& run_summaries();
+
 struct TestRegistration {
   TestRegistration(const char* name, const char* group, std::function<void(TopHarness&)> body) {
     test_registry().push_back({name, group, std::move(body)});

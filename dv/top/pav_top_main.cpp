@@ -143,6 +143,8 @@ int main(int argc, char** argv) {
     }
   }
 
+  for (const auto& summary : pav_top::run_summaries()) summary();
+
   std::string known_text;
   for (const std::string& name : known_failed) known_text += " " + name;
   if (!known_failed.empty()) std::printf("KNOWN %s:%s\n", label.c_str(), known_text.c_str());

@@ -189,6 +189,7 @@ int main(int argc, char** argv) {
     if (!wanted) continue;
     ++count;
     std::printf("  run  %s\n", entry.name.c_str());
+    if (rate_control_case(entry)) expect_forced_counts(entry.name);
     std::vector<std::string> errors;
     try {
       errors = run_case(entry, range, folder);
@@ -211,6 +212,7 @@ int main(int argc, char** argv) {
     for (const std::string& line : errors) std::printf("    error %s\n", line.c_str());
     std::fflush(stdout);
   }
+  print_forced_table();
   std::string known_text;
   for (const std::string& name : known_failed) known_text += " " + name;
   if (!known_failed.empty()) std::printf("KNOWN top cases on the model:%s\n", known_text.c_str());

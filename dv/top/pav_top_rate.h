@@ -65,6 +65,40 @@ struct BufferTrace {
 };
 
 // -----------------------------------------------------------------------------
+// Forced and lifted macroblocks
+// -----------------------------------------------------------------------------
+// Counts of one case from the model's record of each macroblock. A case whose
+// records were never counted, or came incomplete, has counted false and its
+// figures are printed as missing.
+struct ForcedCounts {
+  std::string name;
+  bool        counted         = false;
+  unsigned    pictures        = 0;
+  uint64_t    macroblocks     = 0;
+  unsigned    forced_pictures = 0;  // pictures with a forced macroblock
+  uint64_t    forced_skip     = 0;
+  uint64_t    forced_intra    = 0;
+  unsigned    lifted_pictures = 0;  // pictures with a macroblock lifted to QP 51
+  uint64_t    lifted          = 0;
+};
+
+// Cases of the rate groups, and every case that codes under CBR or VBR
+bool rate_control_case(const StreamCase& entry);
+
+// Adds the case's row to the table before it runs, so that a case that never
+// reaches its checks shows as missing
+void expect_forced_counts(const std::string& name);
+
+// Counts the case, prints them with one line per picture that holds a forced or
+// lifted macroblock, and stores its row. Adds an error when a count cannot be
+// taken or a forced-mode stimulus of the case is unmet.
+void count_forced(const StreamCase& entry, const std::vector<CodedFrame>& frames, const std::vector<JobSpec>& jobs,
+                  std::vector<std::string>& errors);
+
+// One row per case counted or expected in this run
+void print_forced_table();
+
+// -----------------------------------------------------------------------------
 // Checks of a case
 // -----------------------------------------------------------------------------
 // Runs the checks that the case asks for on the stream of every frame and

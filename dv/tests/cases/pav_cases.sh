@@ -87,5 +87,9 @@ case $name in
                          --pan-x 0.75 --pan-y 0.5 --noise 1 ;;
   rc_pan_96x64)        synth camera --width 96 --height 64 --frames 6 --seed 67 \
                          --pan-x -1.5 --pan-y 0.25 --noise 1 ;;
+  rc_quiet_128x96)     synth quiet --width 128 --height 96 --frames 16 --seed 71 --quiet-rows 3 \
+                         --pan-x 2.25 --pan-y -1.5 --rotate 0.4 --noise 8 ;;
+  rc_quiet_176x144)    synth quiet --width 176 --height 144 --frames 12 --seed 73 --quiet-rows 4 \
+                         --pan-x -2.75 --pan-y 1.25 --rotate 0.5 --noise 8 ;;
   *) echo "pav_cases.sh: no sequence named $name" >&2; exit 1 ;;
 esac

@@ -113,6 +113,25 @@ def cut_sequence(args):
 
 
 # -----------------------------------------------------------------------------
+# Quiet start: the top macroblock rows are flat grey and the rows below them a
+# noisy moving camera, so most of a picture's bits fall in its last rows
+# -----------------------------------------------------------------------------
+def quiet_sequence(args):
+    texture = Texture(args.seed)
+    rng = np.random.default_rng(args.seed + 1)
+    luma_rows = min(args.height, 16 * args.quiet_rows)
+    frames = []
+    for index in range(args.frames):
+        frame = bytearray(camera_frame(texture, args.width, args.height, args.pan_x * index,
+                                       args.pan_y * index, args.rotate * index, args.noise, rng))
+        luma_bytes = args.width * args.height
+        frame[0:args.width * luma_rows] = bytes([128]) * (args.width * luma_rows)
+        frame[luma_bytes:luma_bytes + args.width * luma_rows // 2] = bytes([128]) * (args.width * luma_rows // 2)
+        frames.append(bytes(frame))
+    return frames
+
+
+# -----------------------------------------------------------------------------
 # Shifts past the edges: each frame is the previous one moved by a whole-sample
 # vector with edge repetition, which is what a decoder predicts from
 # -----------------------------------------------------------------------------
@@ -442,7 +461,7 @@ def noise_patch_sequence(args):
 def main():
     parser = argparse.ArgumentParser(description="Write a synthetic raw NV12 sequence")
     parser.add_argument("kind", choices=["camera", "cut", "edges", "skipintra", "noise", "directions",
-                                         "text", "colour", "stripes", "checker", "noisepatch"])
+                                         "text", "colour", "stripes", "checker", "noisepatch", "quiet"])
     parser.add_argument("output")
     parser.add_argument("--width", type=int, required=True)
     parser.add_argument("--height", type=int, required=True)
@@ -458,6 +477,7 @@ def main():
     parser.add_argument("--after-pan-y", type=float, default=0.0)
     parser.add_argument("--after-rotate", type=float, default=0.0)
     parser.add_argument("--after-noise", type=float, default=0.0)
+    parser.add_argument("--quiet-rows", type=int, default=0, help="flat macroblock rows at the top")
     args = parser.parse_args()
     if args.width % 2 or args.height % 2:
         sys.exit("width and height must be even")
@@ -469,7 +489,8 @@ def main():
     generators = {"camera": camera_sequence, "cut": cut_sequence, "edges": edge_sequence,
                   "skipintra": skip_intra_sequence, "noise": noise_sequence, "directions": direction_sequence,
                   "text": text_sequence, "colour": colour_sequence, "stripes": stripe_sequence,
-                  "checker": checker_sequence, "noisepatch": noise_patch_sequence}
+                  "checker": checker_sequence, "noisepatch": noise_patch_sequence,
+                  "quiet": quiet_sequence}
     frames = generators[args.kind](args)
     with open(args.output, "wb") as output:
         for frame in frames:
