@@ -284,13 +284,144 @@ RateSettings rate_settings(const JobSpec& job) {
 }
 
 // -----------------------------------------------------------------------------
+// Forced and lifted macroblocks
+// -----------------------------------------------------------------------------
+namespace {
+
+std::vector<ForcedCounts>& forced_rows() {
+  static std::vector<ForcedCounts> rows;
+  return rows;
+}
+
+ForcedCounts& forced_row(const std::string& name) {
+  for (ForcedCounts& row : forced_rows()) {
+    if (row.name == name) return row;
+  }
+  forced_rows().push_back(ForcedCounts());
+  forced_rows().back().name = name;
+  return forced_rows().back();
+}
+
+const char* type_name(pav_model::FrameType type) {
+  return type == pav_model::FrameType::IDR ? "IDR" : type == pav_model::FrameType::P ? "P" : "I";
+}
+
+std::string count_text(bool counted, uint64_t value) {
+  return counted ? std::to_string(value) : std::string("missing");
+}
+
+}  // namespace
+
+bool rate_control_case(const StreamCase& entry) {
+  if (entry.group == "rate" || entry.group == "rc" || entry.group == "rc_long") return true;
+  return std::any_of(entry.jobs.begin(), entry.jobs.end(),
+                     [](const JobSpec& job) { return (job.rc_mode & 3u) != pav_regs::kRcModeFixedQp; });
+}
+
+void expect_forced_counts(const std::string& name) { forced_row(name); }
+
+// A frame without its model record, or with a record per macroblock missing,
+// leaves the whole row uncounted rather than low
+void count_forced(const StreamCase& entry, const std::vector<CodedFrame>& frames, const std::vector<JobSpec>& jobs,
+                  std::vector<std::string>& errors) {
+  ForcedCounts counts;
+  counts.name    = entry.name;
+  counts.counted = true;
+  bool forced_idr = false, forced_skip = false;
+  for (size_t index = 0; index < frames.size(); ++index) {
+    const pav_model::FrameResult* model = frames[index].model;
+    const JobSpec&                job   = jobs[frames[index].job];
+    const size_t macroblocks = size_t((job.width + 15) / 16) * ((job.height + 15) / 16);
+    if (model == nullptr || model->macroblocks.size() != macroblocks) {
+      errors.push_back("frame " + std::to_string(index) + ": " +
+                       (model == nullptr ? std::string("no model record")
+                                         : std::to_string(model->macroblocks.size()) + " model records for " +
+                                               std::to_string(macroblocks) + " macroblocks") +
+                       ", so the forced and lifted macroblocks cannot be counted");
+      counts.counted = false;
+      continue;
+    }
+
+    unsigned skip = 0, intra = 0, lifted = 0;
+    for (size_t number = 0; number < model->macroblocks.size(); ++number) {
+      const pav_model::MbRecord& record = model->macroblocks[number];
+      lifted += record.lifted;
+      if (!record.forced) continue;
+      if (record.type == pav_model::MbType::P_SKIP) {
+        ++skip;
+      } else if (record.type == pav_model::MbType::I_16X16) {
+        ++intra;
+      } else {
+        errors.push_back("frame " + std::to_string(index) + ": forced macroblock " + std::to_string(number) +
+                         " is neither P_Skip nor intra 16x16 in the model");
+      }
+    }
+    ++counts.pictures;
+    counts.macroblocks += macroblocks;
+    counts.forced_pictures += skip + intra != 0;
+    counts.lifted_pictures += lifted != 0;
+    counts.forced_skip += skip;
+    counts.forced_intra += intra;
+    counts.lifted += lifted;
+    forced_idr  = forced_idr || (model->type == pav_model::FrameType::IDR && intra != 0);
+    forced_skip = forced_skip || (model->type == pav_model::FrameType::P && skip != 0);
+    if (skip + intra + lifted != 0) {
+      std::printf("      frame %zu, %s at QP %d: %u lifted to QP 51, %u forced P_Skip, %u forced intra 16x16 "
+                  "of %zu macroblocks\n",
+                  index, type_name(model->type), model->qp, lifted, skip, intra, macroblocks);
+    }
+  }
+
+  std::printf("    model: %s pictures, %s with forced macroblocks (%s P_Skip, %s intra 16x16), %s with "
+              "macroblocks lifted to QP 51 (%s)\n",
+              count_text(counts.counted, counts.pictures).c_str(),
+              count_text(counts.counted, counts.forced_pictures).c_str(),
+              count_text(counts.counted, counts.forced_skip).c_str(),
+              count_text(counts.counted, counts.forced_intra).c_str(),
+              count_text(counts.counted, counts.lifted_pictures).c_str(),
+              count_text(counts.counted, counts.lifted).c_str());
+  forced_row(entry.name) = counts;
+
+  // Stimulus of the forced-mode cases
+  if (!counts.counted) return;
+  if (entry.needs.forced_idr && !forced_idr) {
+    errors.push_back("stimulus: no IDR picture has a forced intra 16x16 macroblock in the model");
+  }
+  if (entry.needs.forced_skip && !forced_skip) {
+    errors.push_back("stimulus: no P picture has a forced P_Skip macroblock in the model");
+  }
+  if (entry.needs.lifted && counts.lifted == 0) {
+    errors.push_back("stimulus: no macroblock is lifted to QP 51 in the model");
+  }
+}
+
+void print_forced_table() {
+  if (forced_rows().empty()) return;
+  std::printf("  Forced and lifted macroblocks of the rate control cases, from the model's records\n");
+  std::printf("  %-36s %8s %12s %8s %8s %8s %12s %8s\n", "case", "pictures", "macroblocks", "forced", "P_Skip",
+              "intra", "lifted", "lifted");
+  std::printf("  %-36s %8s %12s %8s %8s %8s %12s %8s\n", "", "", "", "pictures", "forced", "forced", "pictures",
+              "to 51");
+  for (const ForcedCounts& row : forced_rows()) {
+    std::printf("  %-36s %8s %12s %8s %8s %8s %12s %8s\n", row.name.c_str(),
+                count_text(row.counted, row.pictures).c_str(), count_text(row.counted, row.macroblocks).c_str(),
+                count_text(row.counted, row.forced_pictures).c_str(),
+                count_text(row.counted, row.forced_skip).c_str(),
+                count_text(row.counted, row.forced_intra).c_str(),
+                count_text(row.counted, row.lifted_pictures).c_str(), count_text(row.counted, row.lifted).c_str());
+  }
+}
+
+// -----------------------------------------------------------------------------
 // Checks of a case
 // -----------------------------------------------------------------------------
 std::vector<std::string> check_rate(const StreamCase& entry, const std::vector<CodedFrame>& frames,
                                     const std::vector<JobSpec>& jobs, const std::string& stem) {
   std::vector<std::string> errors;
   const RateChecks&        checks = entry.rate;
-  if (!checks.buffer && !checks.windows && !checks.refresh && checks.recovery_from < 0 && !checks.frame_settings) {
+  if (rate_control_case(entry)) count_forced(entry, frames, jobs, errors);
+  if (!checks.buffer && !checks.windows && !checks.refresh && checks.recovery_from < 0 && !checks.frame_settings &&
+      !checks.every_change) {
     return errors;
   }
 
@@ -362,8 +493,8 @@ std::vector<std::string> check_rate(const StreamCase& entry, const std::vector<C
 
   // Forced pictures and macroblocks as the stream shows them: P pictures that
   // are all P_Skip, intra 16x16 macroblocks with no level and macroblocks at
-  // QP 51. The model's own count of forced macroblocks is printed beside them.
-  unsigned skip_pictures = 0, bare_intra = 0, top_qp = 0, model_forced = 0;
+  // QP 51. The model's own counts are reported apart.
+  unsigned skip_pictures = 0, bare_intra = 0, top_qp = 0;
   for (size_t index = 0; index < parsed.size(); ++index) {
     bool all_skip = parsed[index].p;
     for (const ParsedMacroblock& mb : parsed[index].macroblocks) {
@@ -372,13 +503,10 @@ std::vector<std::string> check_rate(const StreamCase& entry, const std::vector<C
       top_qp += mb.qp == 51 && mb.type != ParsedType::kSkip;
     }
     skip_pictures += all_skip;
-    if (frames[index].model != nullptr) {
-      for (const pav_model::MbRecord& record : frames[index].model->macroblocks) model_forced += record.forced;
-    }
   }
-  std::printf("    forced: %u P pictures all P_Skip, %u intra 16x16 macroblocks without a level, %u coded "
-              "macroblocks at QP 51 (model: %u forced macroblocks)\n",
-              skip_pictures, bare_intra, top_qp, model_forced);
+  std::printf("    stream: %u P pictures all P_Skip, %u intra 16x16 macroblocks without a level, %u coded "
+              "macroblocks at QP 51\n",
+              skip_pictures, bare_intra, top_qp);
 
   // Refresh column of every P picture whose job enables it
   if (checks.refresh) {
@@ -477,7 +605,70 @@ std::vector<std::string> check_rate(const StreamCase& entry, const std::vector<C
       if (settings.mode != kRcModeCbr && sizes[index].filler_units != 0) {
         errors.push_back(name + std::to_string(sizes[index].filler_units) + " filler data NAL units outside CBR");
       }
+
+      // Macroblock QP: the frame QP under fixed QP, else within the bound of
+      // the frame QP and the QP range, or lifted to 51
+      const int bound = int((job.rc_mode >> 16) & 0xFu);
+      const int low   = clip(qp_min, qp_max, picture.slice_qp - bound);
+      const int high  = clip(qp_min, qp_max, picture.slice_qp + bound);
+      for (size_t number = 0; number < picture.macroblocks.size(); ++number) {
+        const int  mb_qp = picture.macroblocks[number].qp;
+        const bool fixed = settings.mode == pav_regs::kRcModeFixedQp;
+        if (fixed ? mb_qp != picture.slice_qp
+                  : mb_qp != picture.slice_qp && mb_qp != 51 && (mb_qp < low || mb_qp > high)) {
+          errors.push_back(name + "macroblock " + std::to_string(number) + " at QP " + std::to_string(mb_qp) +
+                           (fixed ? ", the frame QP is " + std::to_string(picture.slice_qp)
+                                  : ", outside " + std::to_string(low) + " to " + std::to_string(high) +
+                                        " and not 51"));
+          break;
+        }
+      }
+
+      // Entropy mode, and parameter sets exactly at an IDR picture or a change
+      // of a field of the PPS
+      const bool cabac = (job.coding & 1u) != 0;
+      if (picture.cabac != cabac) {
+        errors.push_back(name + (picture.cabac ? "CABAC" : "CAVLC") + ", job selects " +
+                         (cabac ? "CABAC" : "CAVLC"));
+      }
+      const uint32_t pps_fields = 0x1F0001u;  // ENTROPY_MODE and CHROMA_QP_OFFSET
+      const bool     sets_due   = picture.idr || (previous != nullptr &&
+                                                  (previous->coding & pps_fields) != (job.coding & pps_fields));
+      bool sequence_set = false, picture_set = false;
+      for (const auto& span : nal_spans(*frames[index].bytes)) {
+        sequence_set = sequence_set || nal_type(*frames[index].bytes, span) == kSequenceSet;
+        picture_set  = picture_set || nal_type(*frames[index].bytes, span) == kPictureSet;
+      }
+      if (sequence_set != sets_due || picture_set != sets_due) {
+        errors.push_back(name + (sequence_set ? "SPS" : "no SPS") + " and " + (picture_set ? "PPS" : "no PPS") +
+                         ", expected " + (sets_due ? "both" : "neither"));
+      }
     }
+  }
+
+  // Every kind of change between two consecutive jobs
+  if (checks.every_change) {
+    const char* const kinds[] = {"rate mode", "bit rate", "CPB size", "frame rate", "QP", "entropy mode",
+                                 "refresh", "size"};
+    unsigned changes[8] = {};
+    for (size_t index = 1; index < frames.size(); ++index) {
+      const JobSpec& before = jobs[frames[index - 1].job];
+      const JobSpec& job    = jobs[frames[index].job];
+      changes[0] += (before.rc_mode & 3u) != (job.rc_mode & 3u);
+      changes[1] += before.rc_bitrate != job.rc_bitrate;
+      changes[2] += before.rc_cpb_size != job.rc_cpb_size;
+      changes[3] += ((before.rc_mode >> 8) & 0xFFu) != ((job.rc_mode >> 8) & 0xFFu);
+      changes[4] += before.qp != job.qp;
+      changes[5] += (before.coding & 1u) != (job.coding & 1u);
+      changes[6] += (before.gop & pav_regs::kGopRefreshEnable) != (job.gop & pav_regs::kGopRefreshEnable);
+      changes[7] += before.width != job.width || before.height != job.height;
+    }
+    std::printf("    changes:");
+    for (size_t kind = 0; kind < 8; ++kind) {
+      std::printf("%s %u %s", kind == 0 ? "" : ",", changes[kind], kinds[kind]);
+      if (changes[kind] == 0) errors.push_back(std::string("stimulus: the ") + kinds[kind] + " never changes");
+    }
+    std::printf("\n");
   }
   return errors;
 }

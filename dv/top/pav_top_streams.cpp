@@ -365,6 +365,37 @@ void add_rc_cases(std::vector<StreamCase>& cases) {
   cases.push_back(rc_case("rc_vbr_peak_128x96", "rc",
                           at_rate(sequence_jobs("rc_pan_128x96", 24), kRcModeVbr, 40000, 60000)));
 
+  // Forced modes. The top rows are flat and the rows below them detailed, and
+  // the CPB is small enough that the frame bit limit lifts macroblocks to QP
+  // 51 and forces the last ones, in the IDR picture and in the P pictures.
+  struct Forced {
+    const char* name;
+    const char* sequence;
+    unsigned    frames;
+    unsigned    mode;
+    uint32_t    bitrate;
+    uint32_t    cpb_size;
+    bool        cabac;
+    bool        refresh;
+  };
+  const Forced forced_cases[] = {
+      {"rc_forced_cbr_quiet_128x96", "rc_quiet_128x96", 16, kRcModeCbr, 30000, 38400, false, true},
+      {"rc_forced_vbr_quiet_128x96", "rc_quiet_128x96", 16, kRcModeVbr, 30000, 38400, true, true},
+      {"rc_forced_cbr_quiet_176x144", "rc_quiet_176x144", 12, kRcModeCbr, 45000, 39000, true, true},
+      {"rc_forced_vbr_quiet_176x144", "rc_quiet_176x144", 12, kRcModeVbr, 45000, 39000, false, false},
+  };
+  for (const Forced& setting : forced_cases) {
+    std::vector<JobSpec> jobs =
+        at_rate(sequence_jobs(setting.sequence, setting.frames), setting.mode, setting.bitrate, setting.cpb_size);
+    for (JobSpec& job : jobs) job.gop = gop(0, setting.refresh);
+    StreamCase entry        = rc_case(setting.name, "rc", setting.cabac ? with_cabac(jobs) : jobs);
+    entry.rate.refresh      = setting.refresh;
+    entry.needs.forced_idr  = true;
+    entry.needs.forced_skip = true;
+    entry.needs.lifted      = true;
+    cases.push_back(entry);
+  }
+
   // Four jobs queued ahead, each change due at its own frame: QP, CBR, VBR,
   // refresh, a smaller size, fixed QP again and CBR again
   std::vector<JobSpec> changes = joined(sequence_jobs("rc_pan_128x96", 7), sequence_jobs("rc_pan_96x64", 6));
@@ -400,6 +431,100 @@ void add_rc_cases(std::vector<StreamCase>& cases) {
   cases.push_back(queued);
 }
 
+// Queued jobs that change the configuration between frames, drawn from a
+// fixed seed. The first eight changes take every kind once in a drawn order,
+// so each seed changes rate mode, bit rate, CPB size, frame rate, QP, entropy
+// mode, refresh and size at least once, and further changes are drawn freely.
+// The generator is written out because the standard distributions differ
+// between libraries.
+class Draw {
+ public:
+  explicit Draw(uint64_t seed) : state_(seed * 0x9E3779B97F4A7C15ull + 1) {}
+  unsigned below(unsigned limit) {
+    state_ ^= state_ << 13;
+    state_ ^= state_ >> 7;
+    state_ ^= state_ << 17;
+    return static_cast<unsigned>((state_ >> 11) % limit);
+  }
+
+ private:
+  uint64_t state_;
+};
+
+enum ChangeKind { kMode, kBitrate, kCpbSize, kFrameRate, kQp, kEntropy, kRefresh, kSize, kChangeKinds };
+
+std::vector<JobSpec> random_reconfig_jobs(uint64_t seed, unsigned count) {
+  static const char* const     sequences[]   = {"rc_pan_128x96", "rc_pan_96x64", "rc_quiet_176x144"};
+  static const unsigned        lengths[]     = {24, 6, 12};
+  static const uint32_t        bitrates[]    = {40000, 90000, 200000, 400000};
+  static const uint32_t        cpb_sizes[]   = {40000, 80000, 200000, 400000};
+  static const unsigned        frame_rates[] = {10, 15, 25, 30, 60};
+  Draw                         draw(seed);
+
+  std::vector<unsigned> order;
+  for (unsigned kind = 0; kind < kChangeKinds; ++kind) order.insert(order.begin() + draw.below(kind + 1), kind);
+
+  unsigned sequence = 0, mode = kRcModeCbr, bitrate = 1, cpb = 1, rate = 3, bound = 2, entropy = 0;
+  unsigned qp_i = 26, qp_p = 28, qp_min = 10, qp_max = 51;
+  bool     refresh = false;
+  unsigned next[3] = {0, 0, 0};
+  unsigned planned = 0;
+  std::vector<JobSpec> jobs;
+  for (unsigned index = 0; index < count; ++index) {
+    std::vector<unsigned> kinds;
+    if (index > 0 && planned < order.size() && draw.below(3) != 0) kinds.push_back(order[planned++]);
+    if (index > 0 && planned == order.size() && draw.below(2) != 0) kinds.push_back(draw.below(kChangeKinds));
+    for (unsigned kind : kinds) {
+      // A rate setting changed under fixed QP would leave no trace in the stream
+      if ((kind == kBitrate || kind == kCpbSize || kind == kFrameRate) && mode == kRcModeFixedQp) {
+        mode = 1 + draw.below(2);
+      }
+      switch (kind) {
+        case kMode:
+          mode  = (mode + 1 + draw.below(2)) % 3;
+          bound = draw.below(kMaxMbQpBound + 1);
+          break;
+        case kBitrate: bitrate = (bitrate + 1 + draw.below(3)) % 4; break;
+        case kCpbSize: cpb = (cpb + 1 + draw.below(3)) % 4; break;
+        case kFrameRate: rate = (rate + 1 + draw.below(4)) % 5; break;
+        case kQp:
+          qp_i   = 18 + draw.below(20);
+          qp_p   = 18 + draw.below(20);
+          qp_min = draw.below(18);
+          qp_max = 38 + draw.below(14);
+          break;
+        case kEntropy: entropy ^= 1u; break;
+        case kRefresh: refresh = !refresh; break;
+        default: sequence = (sequence + 1 + draw.below(2)) % 3; break;
+      }
+    }
+    JobSpec job;
+    job.sequence = sequences[sequence];
+    job.frame    = next[sequence]++ % lengths[sequence];
+    sequence_size(job.sequence, job.width, job.height);
+    job.coding      = coding(entropy, 0, 0, 0, 0);
+    job.qp          = qp(qp_i, qp_p, qp_min, qp_max);
+    job.gop         = gop(0, refresh);
+    job.rc_mode     = rc_mode(mode, frame_rates[rate], bound);
+    job.rc_bitrate  = bitrates[bitrate];
+    job.rc_cpb_size = cpb_sizes[cpb];
+    jobs.push_back(job);
+  }
+  return jobs;
+}
+
+void add_random_reconfig_cases(std::vector<StreamCase>& cases) {
+  for (uint64_t seed : {7u, 19u}) {
+    StreamCase entry          = rc_case("rc_reconfig_random_" + std::to_string(seed), "rc_random",
+                                        random_reconfig_jobs(seed, 24));
+    entry.jobs_ahead          = 4;
+    entry.rate.refresh        = true;
+    entry.rate.frame_settings = true;
+    entry.rate.every_change   = true;
+    cases.push_back(entry);
+  }
+}
+
 }  // namespace
 
 const std::vector<StreamCase>& stream_cases() {
@@ -412,6 +537,7 @@ const std::vector<StreamCase>& stream_cases() {
     add_rate_cases(list);
     add_rc_cases(list);
     add_long_rc_cases(list);
+    add_random_reconfig_cases(list);
     return list;
   }();
   return cases;

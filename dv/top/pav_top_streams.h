@@ -72,6 +72,11 @@ struct CaseNeeds {
   bool ipcm_mid_slice   = false;  // an IDR and a P picture each hold an I_PCM macroblock that
                                   // is not the last of the slice
 
+  // Forced modes of rate control in the model's records
+  bool forced_idr  = false;  // an IDR picture holds a forced intra 16x16 macroblock
+  bool forced_skip = false;  // a P picture holds a forced P_Skip macroblock
+  bool lifted      = false;  // some macroblock is lifted to QP 51
+
   // Macroblock 0 of the first picture is within IPCM_LIMIT by its CAVLC length
   // and above it by its CABAC bound, and is I_PCM (CABAC)
   bool ipcm_cabac_only  = false;
@@ -85,7 +90,10 @@ struct RateChecks {
   bool     refresh        = false;  // the refresh column of every P picture is intra
   int      recovery_from  = -1;     // a decode from this P picture on equals the reconstruction
                                     // once one refresh period has passed
-  bool     frame_settings = false;  // size, picture type, slice QP and filler follow each job
+  bool     frame_settings = false;  // size, picture type, slice and macroblock QP, entropy mode,
+                                    // parameter sets and filler follow each job
+  bool     every_change   = false;  // rate mode, bit rate, CPB size, frame rate, QP, entropy mode,
+                                    // refresh and size each change between two frames
 };
 
 struct StreamCase {

@@ -8,7 +8,8 @@ STREAM_CASES   := testsrc_352x288 testsrc2_640x360 testsrc2_1920x1080 smptebars_
                   smptebars_640x360 mandelbrot_352x288 pan_352x288 pan_302x170 rotate_640x360 \
                   edges_352x288 skipintra_320x192 noise_64x48 directions_208x96 text_184x58 \
                   colour_256x144 stripes_256x144 pan_320x240 checker_96x64 pcmpatch_128x96 rc_pan_320x240 \
-                  rc_static_after_pan_320x240 rc_detail_after_static_320x240 rc_pan_128x96 rc_pan_96x64
+                  rc_static_after_pan_320x240 rc_detail_after_static_320x240 rc_pan_128x96 rc_pan_96x64 \
+                  rc_quiet_128x96 rc_quiet_176x144
 STREAM_FILES   := $(addprefix $(CASES_OUT)/,$(addsuffix .nv12,$(STREAM_CASES)))
 STREAM_CPP     := dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp dv/top/pav_top_cabac_parse.cpp \
                   dv/top/pav_top_cover.cpp \
@@ -24,7 +25,7 @@ MODEL_CASES    := $(TOP_TB_BUILD)/model_cases
 
 .PHONY: test-top-cases-model test-top-streams test-top-stream-group test-top-corner-group \
         test-top-robust-group test-top-intra4-group test-top-cabac-group test-top-rc-group test-top-rc-long \
-        test-top-rate \
+        test-top-rc-random test-top-rate \
         test-top-measure
 .PHONY: test-top-corner-group-seed2 test-top-robust-group-seed2 test-top-seeds
 
@@ -69,6 +70,11 @@ test-top-cabac-group: $(STREAM_BIN) $(STREAM_FILES)
 test-top-rc-group: $(STREAM_BIN) $(STREAM_FILES)
 	$(STREAM_RUN) --group rc
 
+# Queued jobs that change the configuration between frames, drawn from two
+# fixed seeds of the case generator
+test-top-rc-random: $(STREAM_BIN) $(STREAM_FILES)
+	$(STREAM_RUN) --group rc_random
+
 # Further seeds. A seed draws the memory model's latencies and back-pressure
 # and the simulator's initial state, and above seed 1 it spreads the
 # software's register accesses and polls. Any case or group runs at a list of
@@ -87,9 +93,9 @@ test-top-robust-group-seed2: $(STREAM_BIN) $(STREAM_FILES)
 test-top-seeds: $(STREAM_BIN) $(STREAM_FILES)
 	set -e; $(foreach seed,$(SEEDS),$(call stream_run_at,$(seed)) $(SELECT);)
 
-# The six groups and the second seed, side by side under make -j 2
+# The seven groups and the second seed, side by side under make -j 2
 test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-group test-top-intra4-group \
-                  test-top-cabac-group test-top-rc-group test-top-corner-group-seed2 \
+                  test-top-cabac-group test-top-rc-group test-top-rc-random test-top-corner-group-seed2 \
                   test-top-robust-group-seed2
 	@echo "PASS test-top-streams"
 
