@@ -115,8 +115,12 @@ the reconstruction. It is part of ``make test``.
 ``dv/tests/cases`` at 320x240: a pan at 500 kbit/s (every one-second window
 from picture 10 on within ±5%), the static test card after a pan and the
 detailed scene after a static one of section 3.7 at 300 kbit/s. It checks the
-CPB of every case from the access unit sizes and reports the forced
-macroblocks and pictures. It is part of ``make test``.
+CPB of every case from the access unit sizes. From the model's record of each
+macroblock it counts the pictures with a forced macroblock, the forced P_Skip
+and forced intra 16x16 macroblocks and the macroblocks lifted to QP 51, and
+prints them as a table at the end of the run. A case that stops before its
+last picture is shown as missing in the table and fails. It is part of
+``make test``.
 
 The kernel test of ``make test-model`` runs constant residual blocks through
 forward transform, quantization, scaling and inverse transform at QP 0 to 12:
@@ -640,11 +644,22 @@ following:
   RC_MODE.FRAME_RATE), filler included, are within 5% of RC_BITRATE, for
   every window that starts 10 or more pictures after the settings took
   effect.
-* Forced modes. The case prints the P pictures in which every macroblock is
-  P_Skip, the intra 16x16 macroblocks without a non-zero level (the form of a
-  forced intra macroblock) and the coded macroblocks at QP 51, with the
-  model's count of forced macroblocks beside them. These are reported, not
-  checked.
+* Forced modes. Every case of the groups ``rate``, ``rc``, ``rc_long`` and
+  ``rc_random``, and any other case that codes under CBR or VBR, counts the
+  pictures that hold a forced macroblock, the forced P_Skip and forced intra
+  16x16 macroblocks and the macroblocks lifted to QP 51. The counts are taken
+  from the model's record of each macroblock, which carries a forced and a
+  lifted flag. Every picture with a forced or lifted macroblock is printed
+  with its counts, and a table of the cases is printed at the end of the run,
+  in the model step of ``make test-top-rc-long`` as well. A frame without the
+  model's records, or with fewer records than macroblocks, fails the case and
+  leaves its row missing, and so does a case that stops before its checks.
+  The stream's own forms are printed beside them: P pictures in which every
+  macroblock is P_Skip, intra 16x16 macroblocks without a non-zero level and
+  coded macroblocks at QP 51. The forced-mode cases fail when the model's
+  stream has no forced intra 16x16 macroblock in an IDR picture, no forced
+  P_Skip in a P picture or no lifted macroblock. Otherwise the counts are
+  reported, not checked.
 * Refresh. In every P picture whose job sets REFRESH_ENABLE, column
   ``(j - 1) mod W`` is intra in every row, where ``j`` counts the P pictures
   since the last IDR picture in the stream. In every W consecutive refreshing
@@ -658,11 +673,20 @@ following:
   the size changes, and has its job's QP_I or QP_P as slice QP under fixed
   QP. The first picture of new rate settings has the slice QP with which
   rate control starts (QP_P for a P picture, QP_P - 2 clipped to QP_MIN and
-  QP_MAX for an IDR picture). Filler data appears under CBR only.
+  QP_MAX for an IDR picture). Filler data appears under CBR only. Under fixed
+  QP every macroblock has the slice QP. Under CBR and VBR the QP of every
+  macroblock is the slice QP, 51, or within MB_QP_BOUND of the slice QP and
+  within QP_MIN to QP_MAX. The PPS has the job's ENTROPY_MODE, and an access
+  unit carries an SPS and a PPS exactly when it is an IDR picture or its job
+  changes ENTROPY_MODE or CHROMA_QP_OFFSET.
+* Changes. The random reconfiguration cases must change the rate mode, bit
+  rate, CPB size, frame rate, QP, entropy mode, refresh and size each at least
+  once between two consecutive jobs, and print how often each changed.
 
 The rate sequences come from ``dv/tests/cases/pav_synth.py`` and are listed
 in the following table. A cut sequence switches to a second camera on its
-own texture at the given frame.
+own texture at the given frame. A quiet-start sequence is a camera whose top
+macroblock rows are flat grey, luma and chroma 128.
 
 ================================ ================================= ====== ====================================
 Sequence                         Source                            Frames Motion
@@ -673,12 +697,17 @@ rc_detail_after_static_320x240   NumPy cut at 40, seeds 53 and 59  60     static
                                                                           0.6 degree, noise 6
 rc_pan_128x96                    NumPy camera, seed 61             24     (0.75, 0.5), noise 1
 rc_pan_96x64                     NumPy camera, seed 67             6      (-1.5, 0.25), noise 1
+rc_quiet_128x96                  NumPy quiet start, seed 71        16     (2.25, -1.5), 0.4 degree, noise 8,
+                                                                          top 3 macroblock rows flat
+rc_quiet_176x144                 NumPy quiet start, seed 73        12     (-2.75, 1.25), 0.5 degree, noise 8,
+                                                                          top 4 macroblock rows flat
 ================================ ================================= ====== ====================================
 
-The cases are listed in the following table. Every rate case runs at 30
-pictures per second with MB_QP_BOUND 2, and the rate of a case is RC_BITRATE
-with RC_CPB_SIZE equal to it unless stated. The group ``rc`` runs in
-``make test-top-streams`` (``make test-top-rc-group``). The group
+The cases are listed in the following table. Every rate case but the random
+reconfiguration cases runs at 30 pictures per second with MB_QP_BOUND 2, and
+the rate of a case is RC_BITRATE with RC_CPB_SIZE equal to it unless stated.
+The groups ``rc`` and ``rc_random`` run in ``make test-top-streams`` (``make
+test-top-rc-group`` and ``make test-top-rc-random``). The group
 ``rc_long`` runs on the model and then on the design in ``make
 test-top-rc-long``, which is not part of ``make test`` because of its run
 time.
@@ -704,7 +733,49 @@ rc_reconfig_queued                   rc        rc_pan_128x96 and then rc_pan_96x
                                                from its second frame, 96x64 at fixed QP with
                                                refresh, QP_P 20 without it, and CBR at 80 kbit/s
                                                with QP_P 36
+rc_forced_cbr_quiet_128x96           rc        rc_quiet_128x96, CBR at 30 kbit/s, CPB 38.4 kbit,     CPB, refresh,
+                                               REFRESH_ENABLE, CAVLC                                 forced
+rc_forced_vbr_quiet_128x96           rc        as rc_forced_cbr_quiet_128x96 under VBR and CABAC     CPB, refresh,
+                                                                                                     forced
+rc_forced_cbr_quiet_176x144          rc        rc_quiet_176x144, CBR at 45 kbit/s, CPB 39 kbit,      CPB, refresh,
+                                               REFRESH_ENABLE, CABAC                                 forced
+rc_forced_vbr_quiet_176x144          rc        as rc_forced_cbr_quiet_176x144 under VBR and CAVLC,   CPB, forced
+                                               without refresh
+rc_reconfig_random_7                 rc_random 24 jobs drawn from seed 7, four queued ahead          settings,
+                                                                                                     refresh, CPB,
+                                                                                                     changes
+rc_reconfig_random_19                rc_random 24 jobs drawn from seed 19, four queued ahead         settings,
+                                                                                                     refresh, CPB,
+                                                                                                     changes
 ==================================== ========= ===================================================== ==============
+
+In the forced-mode cases RC_CPB_SIZE plus one picture's share of RC_BITRATE
+lies just under what the frame bit limit of the encoder specification
+(section 9.5) reserves at the start of a picture, ``(3/2) (D - 1) Rmax`` for
+the macroblocks in the pipeline and ``(3/2) a(k)`` for the rest. Every IDR
+picture of these cases is therefore forced from one of its first eight
+macroblocks on. A P picture reserves less and reaches the limit only when
+the encoder buffer is fuller. In the model's streams that holds for every P
+picture of three cases and for one P picture of rc_forced_vbr_quiet_176x144.
+
+The random reconfiguration cases take their 24 jobs from rc_pan_128x96,
+rc_pan_96x64 and rc_quiet_176x144, each sequence read on from where it was
+left. A xorshift generator with the case's seed draws the changes. Each of
+the eight kinds of change is taken once, in a drawn order, at the next jobs
+with a probability of 2/3 each, and after that each job changes one drawn
+kind with a probability of 1/2. The values are drawn from the following
+sets:
+
+* RC_BITRATE 100, 200, 400 or 800 kbit/s, and RC_CPB_SIZE 150, 300, 600 or
+  1,000 kbit;
+* RC_MODE.FRAME_RATE 10, 15, 25, 30 or 60, and RC_MODE.MB_QP_BOUND 0 to 6
+  with each change of rate mode;
+* QP_I and QP_P 22 to 37, QP_MIN 0 to 17 and QP_MAX 38 to 51.
+
+A change of bit rate, CPB size or frame rate under fixed QP also selects CBR
+or VBR, because it would otherwise leave no trace in the stream. The CPB
+sizes keep these pictures clear of the frame bit limit, so the cases check
+the changes and the forced-mode cases check the limit.
 
 In the cut sequences the detailed scene is far over its picture target, so
 the one-second band may be left for up to a second at the cut. Only the CPB

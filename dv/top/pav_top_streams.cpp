@@ -435,8 +435,9 @@ void add_rc_cases(std::vector<StreamCase>& cases) {
 // fixed seed. The first eight changes take every kind once in a drawn order,
 // so each seed changes rate mode, bit rate, CPB size, frame rate, QP, entropy
 // mode, refresh and size at least once, and further changes are drawn freely.
-// The generator is written out because the standard distributions differ
-// between libraries.
+// The CPB sizes keep these small pictures clear of the frame bit limit, which
+// the forced-mode cases cover. The generator is written out because the
+// standard distributions differ between libraries.
 class Draw {
  public:
   explicit Draw(uint64_t seed) : state_(seed * 0x9E3779B97F4A7C15ull + 1) {}
@@ -456,8 +457,8 @@ enum ChangeKind { kMode, kBitrate, kCpbSize, kFrameRate, kQp, kEntropy, kRefresh
 std::vector<JobSpec> random_reconfig_jobs(uint64_t seed, unsigned count) {
   static const char* const     sequences[]   = {"rc_pan_128x96", "rc_pan_96x64", "rc_quiet_176x144"};
   static const unsigned        lengths[]     = {24, 6, 12};
-  static const uint32_t        bitrates[]    = {40000, 90000, 200000, 400000};
-  static const uint32_t        cpb_sizes[]   = {40000, 80000, 200000, 400000};
+  static const uint32_t        bitrates[]    = {100000, 200000, 400000, 800000};
+  static const uint32_t        cpb_sizes[]   = {150000, 300000, 600000, 1000000};
   static const unsigned        frame_rates[] = {10, 15, 25, 30, 60};
   Draw                         draw(seed);
 
@@ -488,8 +489,8 @@ std::vector<JobSpec> random_reconfig_jobs(uint64_t seed, unsigned count) {
         case kCpbSize: cpb = (cpb + 1 + draw.below(3)) % 4; break;
         case kFrameRate: rate = (rate + 1 + draw.below(4)) % 5; break;
         case kQp:
-          qp_i   = 18 + draw.below(20);
-          qp_p   = 18 + draw.below(20);
+          qp_i   = 22 + draw.below(16);
+          qp_p   = 22 + draw.below(16);
           qp_min = draw.below(18);
           qp_max = 38 + draw.below(14);
           break;
