@@ -366,8 +366,8 @@ void add_rc_cases(std::vector<StreamCase>& cases) {
                           at_rate(sequence_jobs("rc_pan_128x96", 24), kRcModeVbr, 40000, 60000)));
 
   // Forced modes. The top rows are flat and the rows below them detailed, and
-  // the CPB is small enough that the frame bit limit lifts macroblocks to QP
-  // 51 and forces the last ones, in the IDR picture and in the P pictures.
+  // the CPB is small enough that the frame bit limit forces macroblocks from
+  // early in the IDR picture and in P pictures, and lifts the rest to QP 51.
   struct Forced {
     const char* name;
     const char* sequence;
@@ -455,12 +455,12 @@ class Draw {
 enum ChangeKind { kMode, kBitrate, kCpbSize, kFrameRate, kQp, kEntropy, kRefresh, kSize, kChangeKinds };
 
 std::vector<JobSpec> random_reconfig_jobs(uint64_t seed, unsigned count) {
-  static const char* const     sequences[]   = {"rc_pan_128x96", "rc_pan_96x64", "rc_quiet_176x144"};
-  static const unsigned        lengths[]     = {24, 6, 12};
-  static const uint32_t        bitrates[]    = {100000, 200000, 400000, 800000};
-  static const uint32_t        cpb_sizes[]   = {150000, 300000, 600000, 1000000};
-  static const unsigned        frame_rates[] = {10, 15, 25, 30, 60};
-  Draw                         draw(seed);
+  static const char* const sequences[]   = {"rc_pan_128x96", "rc_pan_96x64", "rc_quiet_176x144"};
+  static const unsigned    lengths[]     = {24, 6, 12};
+  static const uint32_t    bitrates[]    = {100000, 200000, 400000, 800000};
+  static const uint32_t    cpb_sizes[]   = {150000, 300000, 600000, 1000000};
+  static const unsigned    frame_rates[] = {10, 15, 25, 30, 60};
+  Draw                     draw(seed);
 
   std::vector<unsigned> order;
   for (unsigned kind = 0; kind < kChangeKinds; ++kind) order.insert(order.begin() + draw.below(kind + 1), kind);
