@@ -803,6 +803,25 @@ rc_vbr_peak_320x240                  none              71,528 of 300,000   none 
 rc_vbr_peak_128x96                   none              56,869 of 60,000    none             0      0
 ==================================== ================= =================== ================ ====== ========
 
+The forced and lifted counts of the model's streams, as ``make
+test-top-rc-group`` and the model step of ``make test-top-rc-long`` print
+them, are given in the following table. The other rate cases of the groups
+``rate``, ``rc``, ``rc_long`` and ``rc_random`` have no forced or lifted
+macroblock.
+
+==================================== ======== ======== ======== ======== ======== ========
+Case                                 Pictures Forced   Forced   Forced   Lifted   Lifted
+                                              pictures P_Skip   intra    pictures to 51
+==================================== ======== ======== ======== ======== ======== ========
+rc_cbr_detail_after_static_320x240   60       0        0        0        2        284
+rc_vbr_peak_320x240                  60       0        0        0        3        660
+rc_vbr_peak_128x96                   24       0        0        0        24       1,033
+rc_forced_cbr_quiet_128x96           16       16       120      59       16       589
+rc_forced_vbr_quiet_128x96           16       16       148      65       16       555
+rc_forced_cbr_quiet_176x144          12       12       115      99       12       974
+rc_forced_vbr_quiet_176x144          12       2        5        86       12       1,086
+==================================== ======== ======== ======== ======== ======== ========
+
 The design step of ``make test-top-rc-long`` took 14 min 20 s of wall time
 on a shared machine under load (13 min 34 s of CPU time, 6.4 to 6.7 million
 cycles per case), and the model step about 1 min. The group ``rc`` took
