@@ -701,6 +701,8 @@ rc_quiet_128x96                  NumPy quiet start, seed 71        16     (2.25,
                                                                           top 3 macroblock rows flat
 rc_quiet_176x144                 NumPy quiet start, seed 73        12     (-2.75, 1.25), 0.5 degree, noise 8,
                                                                           top 4 macroblock rows flat
+rc_cut_128x96                    NumPy cut at 8, seeds 79 and 83   16     static, then (2.5, -1.5), 0.5 degree,
+                                                                          noise 8
 ================================ ================================= ====== ====================================
 
 The cases are listed in the following table. Every rate case but the random
@@ -741,6 +743,8 @@ rc_forced_cbr_quiet_176x144          rc        rc_quiet_176x144, CBR at 45 kbit/
                                                REFRESH_ENABLE, CABAC                                 forced
 rc_forced_vbr_quiet_176x144          rc        as rc_forced_cbr_quiet_176x144 under VBR and CAVLC,   CPB, forced
                                                without refresh
+rc_forced_cbr_cut_128x96             rc        rc_cut_128x96, CBR at 30 kbit/s, CPB 39.5 kbit,       CPB, refresh,
+                                               REFRESH_ENABLE, CAVLC, FORCE_IDR at the cut (frame 8) forced
 rc_reconfig_random_7                 rc_random 24 jobs drawn from seed 7, four queued ahead          settings,
                                                                                                      refresh, CPB,
                                                                                                      changes
@@ -757,6 +761,9 @@ picture of these cases is therefore forced from one of its first eight
 macroblocks on. A P picture reserves less and reaches the limit only when
 the encoder buffer is fuller. In the model's streams that holds for every P
 picture of three cases and for one P picture of rc_forced_vbr_quiet_176x144.
+In rc_forced_cbr_cut_128x96 the static P pictures before the cut stay clear
+of the forcing, the IDR picture at the cut is forced, and so are the P
+pictures after it while the encoder buffer still holds its bits.
 
 The random reconfiguration cases take their 24 jobs from rc_pan_128x96,
 rc_pan_96x64 and rc_quiet_176x144, each sequence read on from where it was
@@ -820,6 +827,7 @@ rc_forced_cbr_quiet_128x96           16       16       120      59       16     
 rc_forced_vbr_quiet_128x96           16       16       148      65       16       555
 rc_forced_cbr_quiet_176x144          12       12       115      99       12       974
 rc_forced_vbr_quiet_176x144          12       2        5        86       12       1,086
+rc_forced_cbr_cut_128x96             16       8        68       80       16       613
 ==================================== ======== ======== ======== ======== ======== ========
 
 The design step of ``make test-top-rc-long`` took 14 min 20 s of wall time

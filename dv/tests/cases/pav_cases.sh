@@ -91,5 +91,7 @@ case $name in
                          --pan-x 2.25 --pan-y -1.5 --rotate 0.4 --noise 8 ;;
   rc_quiet_176x144)    synth quiet --width 176 --height 144 --frames 12 --seed 73 --quiet-rows 4 \
                          --pan-x -2.75 --pan-y 1.25 --rotate 0.5 --noise 8 ;;
+  rc_cut_128x96)       synth cut --width 128 --height 96 --frames 16 --seed 79 --cut 8 --after-seed 83 \
+                         --after-pan-x 2.5 --after-pan-y -1.5 --after-rotate 0.5 --after-noise 8 ;;
   *) echo "pav_cases.sh: no sequence named $name" >&2; exit 1 ;;
 esac

@@ -246,12 +246,13 @@ Each line gives an open point and its reason.
    `rc_cbr_detail_after_static_320x240` (section 3.7 of the test plan) pass
    on the model and differ on the design where the model lifts the
    macroblock QP to 51, and the design's stream of `rc_vbr_peak_320x240`
-   underflows the CPB at 8 pictures from picture 41 on. The four forced-mode
+   underflows the CPB at 8 pictures from picture 41 on. The five forced-mode
    cases of the group `rc` (`rc_forced_cbr_quiet_128x96`,
-   `rc_forced_vbr_quiet_128x96`, `rc_forced_cbr_quiet_176x144` and
-   `rc_forced_vbr_quiet_176x144`) differ from their IDR picture on, where
-   the model forces most macroblocks, and the design's stream underflows the
-   CPB in three of them. They are listed in `dv/top/known_failures.tsv`. `make test-top-rc-long` is not part of
+   `rc_forced_vbr_quiet_128x96`, `rc_forced_cbr_quiet_176x144`,
+   `rc_forced_vbr_quiet_176x144` and `rc_forced_cbr_cut_128x96`) differ from
+   their first IDR picture on, where the model forces most macroblocks, and
+   the design's stream underflows the CPB in three of them. They are listed
+   in `dv/top/known_failures.tsv`. `make test-top-rc-long` is not part of
    `make check` because its design step takes about 14 minutes.
 2. Under CABAC the bit count that the entropy coder reports to rate control
    is not `bits(k)` of `doc/encoder.rst` section 9.2. The coder forwards an
