@@ -767,7 +767,10 @@ pictures after it while the encoder buffer still holds its bits.
 
 The random reconfiguration cases take their 24 jobs from rc_pan_128x96,
 rc_pan_96x64 and rc_quiet_176x144, each sequence read on from where it was
-left. A xorshift generator with the case's seed draws the changes. Each of
+left. The first job codes rc_pan_128x96 under CBR at 200 kbit/s with a CPB
+of 300 kbit, 30 pictures per second, MB_QP_BOUND 2, QP_I 26, QP_P 28,
+QP_MIN 10 and QP_MAX 51, under CAVLC and without refresh. A xorshift
+generator with the case's seed draws the changes. Each of
 the eight kinds of change is taken once, in a drawn order, at the next jobs
 with a probability of 2/3 each, and after that each job changes one drawn
 kind with a probability of 1/2. The values are drawn from the following
