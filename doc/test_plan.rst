@@ -835,8 +835,10 @@ rc_forced_cbr_cut_128x96             16       8        68       80       16     
 
 The design step of ``make test-top-rc-long`` took 14 min 20 s of wall time
 on a shared machine under load (13 min 34 s of CPU time, 6.4 to 6.7 million
-cycles per case), and the model step about 1 min. The group ``rc`` took
-1 min 22 s of wall time on its own.
+cycles per case), and the model step about 1 min. With its five
+forced-mode cases, ``make test-top-rc-group`` took 4 min 28 s of wall time
+on its own on the shared machine (3 min 48 s of CPU time), and ``make
+test-top-rc-random`` took 1 min 4 s.
 
 3.8 Rate cases
 --------------
