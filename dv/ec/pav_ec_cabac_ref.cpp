@@ -94,8 +94,9 @@ int cabac_ref_low() { return reference.encoder->low(); }
 int cabac_ref_range() { return reference.encoder->range(); }
 int cabac_ref_outstanding() { return reference.encoder->outstanding(); }
 
-// Written bits
+// Written bits, and renormalization shifts with one per bypass bin
 int cabac_ref_bit_count() { return int(reference.bits.bit_count()); }
+int cabac_ref_shifts() { return int(reference.encoder->shifts()); }
 
 int cabac_ref_bit(int index) {
   if (index < 0 || size_t(index) >= reference.bits.bit_count()) return -1;

@@ -5,7 +5,9 @@
 
 // Slices of random bins at random QP and initialization type are coded by the
 // design and by the model's CabacEncoder, and the output is compared bit for
-// bit, with every forwarded element at the model's bit position. Output stalls
+// bit, with every forwarded element at the model's bit position. A
+// macroblock end must carry the model's shift count less its written bits,
+// the offset that the packer adds to its bit count. Output stalls
 // vary per slice. A last run without stalls must take one cycle per bin.
 module pav_ec_cabac_tb;
   import pav_pkg::*;
@@ -31,6 +33,7 @@ module pav_ec_cabac_tb;
   import "DPI-C" function int cabac_ref_range();
   import "DPI-C" function int cabac_ref_outstanding();
   import "DPI-C" function int cabac_ref_bit_count();
+  import "DPI-C" function int cabac_ref_shifts();
   import "DPI-C" function int cabac_ref_bit(int index);
 
   logic                           clk;
@@ -147,6 +150,28 @@ module pav_ec_cabac_tb;
   int source_gap_percent;
   int bins_sent;
 
+  // Bit count of section 9.2 of the encoder specification since the slice
+  // start: shifts, and three bits for the flush end of every I_PCM restart
+  int slice_shift_base;
+  int slice_bit_base;
+  int pcm_restarts;
+  bit engine_flushed;
+  int count_marks;
+
+  // A macroblock end leaves with the count minus the bits written
+  function automatic element_t expected_element(input element_t element);
+    element_t expected;
+    int       offset;
+    expected = element;
+    if (element.kind == ELEM_MB_END) begin
+      offset = (cabac_ref_shifts() - slice_shift_base) + 3 * pcm_restarts -
+               (cabac_ref_bit_count() - slice_bit_base);
+      expected.value = {(VALUE_W - 1)'(offset), element.value[0]};
+      count_marks++;
+    end
+    return expected;
+  endfunction
+
   task automatic send(input bin_kind_e kind, input logic value, input int ctx,
                       input element_t element);
     while ($urandom_range(
@@ -163,9 +188,15 @@ module pav_ec_cabac_tb;
       @(negedge clk);
     end
     if (kind == BIN_ELEMENT) begin
-      expected_elements.push_back(element);
+      expected_elements.push_back(expected_element(element));
       expected_positions.push_back(cabac_ref_bit_count());
     end else begin
+      if (kind == BIN_START) begin
+        pcm_restarts += int'(engine_flushed);
+        engine_flushed = 1'b0;
+      end else if ((kind == BIN_TERMINATE) && value) begin
+        engine_flushed = 1'b1;
+      end
       if ((kind == BIN_BYPASS) && (cabac_ref_outstanding() > 64)) begin
         long_runs++;
       end
@@ -210,6 +241,10 @@ module pav_ec_cabac_tb;
     init_type  = CTX_INIT_TYPE_W'(type_index);
     init_start = 1'b1;
     cabac_ref_init(qp, type_index);
+    slice_shift_base = cabac_ref_shifts();
+    slice_bit_base   = cabac_ref_bit_count();
+    pcm_restarts     = 0;
+    engine_flushed   = 1'b0;
     @(negedge clk);
     init_start  = 1'b0;
     start_cycle = cycle;
@@ -300,6 +335,7 @@ module pav_ec_cabac_tb;
       end
     end
     send(BIN_TERMINATE, 1'b1, int'(CTX_TERMINATE), no_element());
+    send(BIN_ELEMENT, 1'b0, 0, make_element(ELEM_MB_END, '0, '0));
     send(BIN_ELEMENT, 1'b0, 0, make_element(ELEM_ALIGN, '0, '0));
     wait_drained();
   endtask
@@ -398,8 +434,11 @@ module pav_ec_cabac_tb;
     throughput_run();
 
     $display(
-        "  %0d bins, %0d bits in %0d chunks, %0d elements, %0d bypass bins behind 64+ outstanding",
-        bins_sent, received_bits, chunks, received_elements, long_runs);
+        "  %0d bins, %0d bits in %0d chunks, %0d elements (%0d with a bit count), %0d bypass bins behind 64+ outstanding",
+        bins_sent, received_bits, chunks, received_elements, count_marks, long_runs);
+    if (count_marks == 0) begin
+      report("no macroblock end was forwarded");
+    end
     if (long_runs == 0) begin
       report("no outstanding run over 64 bits was reached");
     end

@@ -115,7 +115,7 @@ module pav_ec_tb;
   logic cabac_frames = 1'b0;
   int cabac_frames_done = 0;
   int zero_words_seen = 0;
-  int cabac_bits_differ = 0;
+  int cabac_counts_checked = 0;
   int ec_next;
   int ec_width_mbs;
   int ec_total;
@@ -532,10 +532,6 @@ module pav_ec_tb;
       if (rc_if.mb_bits_valid) begin
         if (mb_bits_seen >= mb_count) begin
           error("more bit counts than macroblocks");
-        end else if (cabac_frames &&
-                     (int'(rc_if.mb_bits) != ec_expected_mb_bits(mb_bits_seen))) begin
-          // Known issue: the coder forwards no count of the bits it still holds
-          cabac_bits_differ++;
         end else if (int'(rc_if.mb_bits) != ec_expected_mb_bits(mb_bits_seen)) begin
           error($sformatf(
                 "bits(%0d) %0d, expected %0d",
@@ -546,6 +542,7 @@ module pav_ec_tb;
                 )
                 ));
         end
+        if (cabac_frames) cabac_counts_checked++;
         mb_bits_seen++;
       end
       if (rc_if.frame_bits_valid) begin
@@ -905,6 +902,7 @@ module pav_ec_tb;
     run_frame(310, 50, 34, FRAME_IDR, 0, 8, 30, 1'b1, 0, 0, 0, 0, 0, 1'b0, 0);
     drain_reader();
     if (zero_words_seen == 0) error("no cabac_zero_word");
+    if (cabac_counts_checked == 0) error("no CABAC bit count was checked");
     if (other_path_cycles != 0)
       error($sformatf("%0d cycles with the other entropy path's clock enabled", other_path_cycles));
     if (cabac_path_cycles == 0 || cavlc_path_cycles == 0) error("an entropy path never clocked");
@@ -928,12 +926,10 @@ module pav_ec_tb;
       if (prevention_seen[value] == 0)
         error($sformatf("no emulation prevention before %0d", value));
     end
+    $display("%0d CABAC bit counts compared with the model's", cabac_counts_checked);
     $display("%0d CABAC frames, %0d cabac_zero_words; path clocks enabled: CAVLC %0d, CABAC %0d, other mode %0d cycles",
              cabac_frames_done, zero_words_seen, cavlc_path_cycles, cabac_path_cycles,
              other_path_cycles);
-    if (cabac_bits_differ != 0)
-      $display("KNOWN %0d CABAC bit counts differ from the specification's count (README, known issues)",
-               cabac_bits_differ);
     $display("emulation prevention before 00, 01, 02, 03: %0d %0d %0d %0d", prevention_seen[0],
              prevention_seen[1], prevention_seen[2], prevention_seen[3]);
     $display("%0d ring stall cycles, clock enabled in %0d of %0d cycles, %0d gated in frames",

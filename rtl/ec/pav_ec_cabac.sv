@@ -103,6 +103,7 @@ module pav_ec_cabac
       .rst_n          (rst_n),
       .clear          (clear),
       .advance        (advance),
+      .count_restart  (init_start),
       .in_valid       (bin_valid_s1),
       .in_kind        (bin_s1.kind),
       .in_value       (bin_s1.value),

@@ -17,6 +17,7 @@ module pav_ec_cabac_arith
     input  logic                               rst_n,
     input  logic                               clear,
     input  logic                               advance,
+    input  logic                               count_restart,
     // Bin from stage 1
     input  logic                               in_valid,
     input  bin_kind_e                          in_kind,
@@ -283,12 +284,56 @@ module pav_ec_cabac_arith
   end
 
   // ---------------------------------------------------------------------------
+  // Bit count offset, section 9.2 of the encoder specification
+  // ---------------------------------------------------------------------------
+
+  // The packer counts written bits, rate control counts shifts. A macroblock
+  // end carries the difference, which is the held head and outstanding run of
+  // the open engine plus what the closed engines left. A flush writes nine
+  // bits for its seven shifts and releases the held bits, so it leaves -2.
+  // An engine start after a flush adds the three bits of the flush end that
+  // the count takes for I_PCM.
+  localparam int OFFSET_W = OUTSTANDING_W + 2;
+  localparam logic signed [OFFSET_W-1:0] FLUSH_OFFSET = -2;
+  localparam logic signed [OFFSET_W-1:0] PCM_FLUSH_BITS = 3;
+
+  logic signed [OFFSET_W-1:0] closed_offset;
+  logic signed [OFFSET_W-1:0] mark_offset;
+  logic                       flushed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || count_restart) begin
+      closed_offset <= '0;
+      flushed       <= 1'b0;
+    end else if (advance && resolve_valid) begin
+      if (resolve_flush) begin
+        closed_offset <= closed_offset + FLUSH_OFFSET;
+        flushed       <= 1'b1;
+      end else if (resolve_start) begin
+        if (flushed) begin
+          closed_offset <= closed_offset + PCM_FLUSH_BITS;
+        end
+        flushed <= 1'b0;
+      end
+    end
+  end
+
+  assign mark_offset = closed_offset + $signed(OFFSET_W'(outstanding)) + $signed(OFFSET_W'(!first));
+
+  // ---------------------------------------------------------------------------
   // Write command
   // ---------------------------------------------------------------------------
 
+  // A macroblock end keeps its restart flag in bit 0
+  always_comb begin
+    cmd_element = resolve_element;
+    if (resolve_element.kind == ELEM_MB_END) begin
+      cmd_element.value = {(VALUE_W - 1)'(mark_offset), resolve_element.value[0]};
+    end
+  end
+
   assign cmd_push = advance && resolve_valid && !resolve_start && (resolve_is_element || write);
   assign cmd_is_element = resolve_is_element;
-  assign cmd_element = resolve_element;
   assign cmd_head_emit = resolve_carry || !first;
   assign cmd_head_bit = resolve_carry || head;
   assign cmd_run_length = outstanding;

@@ -35,6 +35,8 @@ module pav_ec_cabac_chk
     input logic                         head,
     input logic                         first,
     input logic     [OUTSTANDING_W-1:0] outstanding,
+    input logic                         arith_busy,
+    input logic                         flushed,
     // Output stage
     input logic                         cmd_push,
     input logic                         cmd_full,
@@ -110,6 +112,10 @@ module pav_ec_cabac_chk
   a_start_after_flush :
   assert property (resolve_valid && resolve_start |-> (outstanding == '0) && !head);
 
+  // The bit count offset restarts with the contexts, never under a bin
+  a_count_restart_idle :
+  assert property (init_start |-> !arith_busy);
+
   // ---------------------------------------------------------------------------
   // Output stage
   // ---------------------------------------------------------------------------
@@ -143,6 +149,9 @@ module pav_ec_cabac_chk
   c_partial_chunk :
   cover property (emit_partial);
 
+  c_restart_after_flush :
+  cover property (resolve_valid && resolve_start && flushed);
+
 endmodule
 
 bind pav_ec_cabac pav_ec_cabac_chk #(
@@ -171,6 +180,8 @@ bind pav_ec_cabac pav_ec_cabac_chk #(
     .head          (u_arith.head),
     .first         (u_arith.first),
     .outstanding   (u_arith.outstanding),
+    .arith_busy    (u_arith.busy),
+    .flushed       (u_arith.flushed),
     .cmd_push      (cmd_push),
     .cmd_full      (cmd_full),
     .emit_partial  (u_out.emit_partial),

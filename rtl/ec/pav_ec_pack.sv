@@ -162,6 +162,12 @@ module pav_ec_pack
   // Bit count
   // ---------------------------------------------------------------------------
 
+  // A macroblock end of the CABAC coder carries the bits that the count takes
+  // beyond those written
+  logic signed [VALUE_W-2:0] count_offset;
+
+  assign count_offset = $signed(in_element.value[VALUE_W-1:1]);
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       bit_count     <= '0;
@@ -174,7 +180,7 @@ module pav_ec_pack
           bit_count <= bit_count + BITS_W'(length);
         end else if (in_element.kind == ELEM_MB_END) begin
           mb_bits_valid <= !in_element.value[0];
-          mb_bits       <= bit_count;
+          mb_bits       <= bit_count + $unsigned(BITS_W'(count_offset));
           if (in_element.value[0]) begin
             bit_count <= '0;
           end

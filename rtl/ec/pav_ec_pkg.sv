@@ -27,7 +27,8 @@ package pav_ec_pkg;
     ELEM_SE     = 3'd2,  // se(v) of value[15:0]
     ELEM_ALIGN  = 3'd3,  // pad to a byte boundary with value[0]
     ELEM_RAW    = 3'd4,  // byte-aligned bytes outside emulation prevention
-    ELEM_MB_END = 3'd5,  // macroblock boundary, value[0] restarts the count silently
+    ELEM_MB_END = 3'd5,  // macroblock boundary, value[0] restarts the count silently,
+                         // value[31:1] is a signed offset to the count
     ELEM_MARK   = 3'd6,  // end of the access unit before filler data
     ELEM_END    = 3'd7   // end of the frame's bitstream
   } elem_kind_e;
