@@ -308,9 +308,10 @@ void add_rate_cases(std::vector<StreamCase>& cases) {
 // -----------------------------------------------------------------------------
 // Rate groups
 // -----------------------------------------------------------------------------
-std::vector<JobSpec> at_rate(std::vector<JobSpec> jobs, unsigned mode, uint32_t bitrate, uint32_t cpb_size) {
+std::vector<JobSpec> at_rate(std::vector<JobSpec> jobs, unsigned mode, uint32_t bitrate, uint32_t cpb_size,
+                             unsigned frame_rate = 30) {
   for (JobSpec& job : jobs) {
-    job.rc_mode     = rc_mode(mode, 30);
+    job.rc_mode     = rc_mode(mode, frame_rate);
     job.rc_bitrate  = bitrate;
     job.rc_cpb_size = cpb_size;
   }
@@ -348,6 +349,12 @@ void add_long_rc_cases(std::vector<StreamCase>& cases) {
   cases.push_back(rc_case("rc_vbr_peak_320x240", "rc_long",
                           at_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeVbr, 300000,
                                   300000)));
+
+  StreamCase cabac_pan = rc_case("rc_cabac_cbr_pan_320x240", "rc_long",
+                                 with_cabac(at_rate(sequence_jobs("rc_pan_320x240", 60), kRcModeCbr, 500000,
+                                                    500000)));
+  cabac_pan.rate.windows = true;
+  cases.push_back(cabac_pan);
 }
 
 void add_rc_cases(std::vector<StreamCase>& cases) {
@@ -398,6 +405,17 @@ void add_rc_cases(std::vector<StreamCase>& cases) {
   queued.rate.refresh        = true;
   queued.rate.frame_settings = true;
   cases.push_back(queued);
+
+  // CBR and VBR under CABAC. Ten pictures per second leave five whole
+  // one-second windows after the first ten pictures.
+  StreamCase cabac_cbr = rc_case("rc_cabac_cbr_pan_128x96", "rc",
+                                 with_cabac(at_rate(sequence_jobs("rc_pan_128x96", 24), kRcModeCbr, 100000,
+                                                    100000, 10)));
+  cabac_cbr.rate.windows = true;
+  cases.push_back(cabac_cbr);
+
+  cases.push_back(rc_case("rc_cabac_vbr_pan_128x96", "rc",
+                          with_cabac(at_rate(sequence_jobs("rc_pan_128x96", 24), kRcModeVbr, 150000, 150000))));
 }
 
 }  // namespace
