@@ -223,8 +223,14 @@ The findings are listed in the following table.
        mark is not bits(k) of encoder specification section 9.2, which
        counts renormalization shifts.
      - medium
-     - Not fixed. The coder must report the bits it has counted but not
-       written at each macroblock mark. Only rate control modes other than
-       fixed QP read the count.
-     - test-ec compares every count with the model's and reports the
-       differing CABAC counts as a known issue (README).
+     - Fixed. The resolution stage of the coder writes the difference
+       between the shifts and the written bits into the value of each
+       macroblock mark: the outstanding run and the held bit of the open
+       engine, less two bits for every flush (nine bits written for seven
+       shifts), plus three bits for every engine start after an I_PCM flush.
+       The difference restarts with the context initialization of the
+       slice, and the packer adds it to its count of written bits.
+     - test-ec compares every count with the model's under both entropy
+       modes. test-ec-cabac compares the value of every forwarded mark with
+       the model's shifts and written bits. The CABAC cases of the group rc
+       run CBR and VBR on the design against the model.

@@ -70,13 +70,17 @@ test-ec        every CAVLC table and escape, headers, ring wrap and stall,
                emulation prevention; CABAC frames through the binarizer and
                coder against the model's coder (I and P, QP 0 to 51, I_PCM,
                levels past the CAVLC clip, cabac_zero_words, filler, an
-               abort, a return to CAVLC), the clock gate of the unused path
-               closed in every frame
+               abort, a return to CAVLC), every macroblock bit count of rate
+               control equal to the model's bits(k) under both entropy modes,
+               the clock gate of the unused path closed in every frame
 test-ec-cabac  CABAC coder bit for bit against the model's coder: decisions on
                random and repeated contexts, bypass runs steered into
                outstanding runs of several hundred bits, terminate bins, I_PCM
                flushes and engine starts, forwarded elements at the model's
-               bit position, abort, every initialization type at random QP,
+               bit position, the bit count offset of every macroblock end
+               (the model's shifts, with three bits for each I_PCM flush,
+               less the bits written) also after the last flush of a slice,
+               abort, every initialization type at random QP,
                random output stalls, every table entry against the model's,
                and 20,000 bins without stalls in 20,000 cycles
 test-ec-       CABAC binarizer through the syntax buffer against the model's
@@ -625,8 +629,8 @@ reconstruction. The rate rules are then checked a second time on the
 design's own stream by ``dv/top/pav_top_rate.cpp``, which uses no model
 value. It splits each access unit at its start codes, checks every filler
 data NAL unit (header ``0x0C``, bytes ``0xFF`` and a final ``0x80``) and
-parses the slices with the harness's CAVLC parser. The checks are the
-following:
+parses the slices with the harness's parser, under CAVLC or CABAC. The checks
+are the following:
 
 * CPB. The decoder's buffer of the encoder specification, section 9.4, is
   followed from the access unit sizes, filler included. It starts full, gains
@@ -694,6 +698,7 @@ rc_cbr_static_after_pan_320x240      rc_long   rc_static_after_pan_320x240, CBR 
 rc_cbr_detail_after_static_320x240   rc_long   rc_detail_after_static_320x240, CBR at 300 kbit/s     CPB
 rc_vbr_peak_320x240                  rc_long   rc_detail_after_static_320x240, VBR at a peak of      CPB
                                                300 kbit/s
+rc_cabac_cbr_pan_320x240             rc_long   rc_pan_320x240 under CABAC, CBR at 500 kbit/s         CPB, windows
 rc_vbr_peak_128x96                   rc        rc_pan_128x96, VBR at a peak of 40 kbit/s, CPB 60     CPB
                                                kbit, well under what the scene needs
 rc_refresh_128x96                    rc        rc_pan_128x96 at fixed QP with REFRESH_ENABLE         refresh
@@ -704,11 +709,17 @@ rc_reconfig_queued                   rc        rc_pan_128x96 and then rc_pan_96x
                                                from its second frame, 96x64 at fixed QP with
                                                refresh, QP_P 20 without it, and CBR at 80 kbit/s
                                                with QP_P 36
+rc_cabac_cbr_pan_128x96              rc        rc_pan_128x96 under CABAC, CBR at 100 kbit/s and 10   CPB, windows
+                                               pictures per second, which leaves five whole
+                                               one-second windows from picture 10 on
+rc_cabac_vbr_pan_128x96              rc        rc_pan_128x96 under CABAC, VBR at a peak of 150       CPB
+                                               kbit/s
 ==================================== ========= ===================================================== ==============
 
 In the cut sequences the detailed scene is far over its picture target, so
 the one-second band may be left for up to a second at the cut. Only the CPB
-is checked there.
+is checked there. Each CABAC case holds one I_PCM macroblock in the model's
+stream, so the bit count of rate control crosses an engine restart.
 
 ``make test-model-rate`` runs CBR cases of the same kind on the model alone
 (section 2), on sequences of its own.
@@ -730,12 +741,17 @@ rc_cbr_detail_after_static_320x240   +64.20%, not      71,512 of 300,000   35,93
                                      checked
 rc_vbr_peak_320x240                  none              71,528 of 300,000   none             0      29
 rc_vbr_peak_128x96                   none              56,869 of 60,000    none             0      0
+rc_cabac_cbr_pan_320x240             -2.42%            406,602 of 500,000  1,428 in 1       0      0
+rc_cabac_cbr_pan_128x96              +3.34%            87,672 of 100,000   4,201 in 12      0      0
+rc_cabac_vbr_pan_128x96              none              79,128 of 150,000   none             0      0
 ==================================== ================= =================== ================ ====== ========
 
 The design step of ``make test-top-rc-long`` took 14 min 20 s of wall time
 on a shared machine under load (13 min 34 s of CPU time, 6.4 to 6.7 million
-cycles per case), and the model step about 1 min. The group ``rc`` took
-1 min 22 s of wall time on its own.
+cycles per case), and the model step about 1 min, both before
+rc_cabac_cbr_pan_320x240 was added (6,477,795 cycles on the design). The
+group ``rc`` took 1 min 22 s of wall time on its own before its two CABAC
+cases were added (511,154 and 505,502 cycles).
 
 3.8 Rate cases
 --------------

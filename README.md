@@ -146,7 +146,8 @@ differ in memory latency and back-pressure, initial state and the timing of
 register accesses and polls. `make test-top-seeds` runs any case at further
 seeds.
 The CABAC cases (the group `cabac` of `make test-top-streams`, two cases of
-`make test-top-encode` and two measurements) pass on the design.
+`make test-top-encode`, two measurements and the CABAC rate control cases of
+the group `rc`) pass on the design.
 
 Because the model, the design and ffmpeg can agree on a reconstruction that a
 rule of the specification has made wrong, reconstructions are also held to
@@ -191,7 +192,7 @@ The following table gives the state of each part.
 | Motion compensation | built | `make test-mc` |
 | Transform, quantization, reconstruction | built with the CAVLC length, the CABAC bound, the I_PCM re-coding and the intra 4x4 loop | `make test-tq` |
 | Deblocking and reconstruction writer | built | `make test-dbk` |
-| Entropy coder (CAVLC and CABAC), headers, ring writer | built, CABAC bit counts for rate control open (known issues) | `make test-ec` |
+| Entropy coder (CAVLC and CABAC), headers, ring writer | built | `make test-ec` |
 | CABAC arithmetic coder and context store | built, in the entropy coder | `make test-ec-cabac` |
 | CABAC binarizer | built, in the entropy coder | `make test-ec-cabac-bin` |
 | Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh; without the forced modes of the frame bit limit | `make test-rc`, `make test-top-rate` |
@@ -224,9 +225,10 @@ per unit in `tools/README.rst`.
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 19 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, and the transform with intra 4x4, the CABAC bound and the luma DC change) and 0.04 ns (integer search), 0.10 ns for the intra search after intra 4x4, 0.24 ns for the entropy coder with both CABAC modules, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, and the transform with intra 4x4, the CABAC bound and the luma DC change) and 0.04 ns (integer search), 0.10 ns for the intra search after intra 4x4, 0.05 ns for the entropy coder with both CABAC modules (its latest path runs in the ring writer) and 0.03 ns for the CABAC coder on its own, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
 | Line and branch coverage of `rtl/` | 90% | 98.7% of lines, 97.8% of branches, 40 cover points hit, on the tree before intra 4x4, rate control and the CABAC integration were merged; the run on the final tree stopped at a failure (known issues) | `make coverage` |
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
+| One-second CBR windows from picture 10 on, design, CABAC, 128x96 pan at 100 kbit/s and 10 pictures per second | ±5% | +3.34% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rc-group` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -3.12% worst (CAVLC), -3.12% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
 | Formal proofs | every proof passes | 7 of 7 pass, 5 unbounded (k-induction or PDR) and 2 bounded (depths in the test plan) | `make formal` |
 | Wall time of `make check` from a clean clone, 8 cores | 10 minutes | 23 min 32 s of wall time for `.ci/run` on the final tree (coverage not included), so the aim is missed | `.ci/run` |
@@ -249,15 +251,12 @@ Each line gives an open point and its reason.
    underflows the CPB at 8 pictures from picture 41 on. They are listed in
    `dv/top/known_failures.tsv`. `make test-top-rc-long` is not part of
    `make check` because its design step takes about 14 minutes.
-2. Under CABAC the bit count that the entropy coder reports to rate control
-   is not `bits(k)` of `doc/encoder.rst` section 9.2. The coder forwards an
-   ELEM_MB_END mark once every bit written before it has left, so the count
-   taken at the mark is of written bits, while `bits(k)` counts
-   renormalization shifts. The two differ by the outstanding bits, by the
-   first bit of each engine start, which is never written, and by the three
-   bits that end a flush. `make test-ec` compares every count with the
-   model's and reports the differing CABAC counts as KNOWN (180 counts in
-   each of its two runs). CBR and VBR run at the top level under CAVLC only.
+2. Under CABAC, CBR and VBR run at the top level only in cases in which the
+   model forces no macroblock (`rc_cabac_cbr_pan_128x96`,
+   `rc_cabac_vbr_pan_128x96` and `rc_cabac_cbr_pan_320x240`, section 3.7 of
+   the test plan), because the forced modes are not built (issue 1). The bit
+   count of the entropy coder equals `bits(k)` of the encoder specification
+   (section 9.2) under both entropy modes (`make test-ec`).
 3. Under CABAC the I_PCM check uses the bound of `doc/encoder.rst` section
    7.5, six bits for every context-coded bin. At QP 26 it makes 529 of the
    920 IDR macroblocks of rotate_640x360 I_PCM (`cabac_rotate_640x360` of
@@ -309,7 +308,9 @@ Each line gives an open point and its reason.
     such a case. No top-level case aborts a CBR or VBR frame.
 11. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
     transform (whose latest path runs through the CABAC length report),
-    0.04 ns for the integer search. `make synth` as a whole has not been
+    0.04 ns for the integer search, 0.05 ns for the entropy coder and
+    0.03 ns for the CABAC coder on its own (`make synth-ec`,
+    `make synth-ec-cabac`). `make synth` as a whole has not been
     repeated on the merged tree; each unit was synthesized on its own after
     its last change (`tools/README.rst`).
 12. The synthesis warning check of `make synth` waives a read past the end
