@@ -118,7 +118,7 @@ make test-top-rc-long
 
 It runs the CBR and VBR cases of 60 pictures at 320x240 of section 3.7 of
 the test plan, on the model and then on the design (about 14 minutes of
-wall time for the design step).
+wall time for the design step, measured before its CABAC case was added).
 
 ## Status
 
