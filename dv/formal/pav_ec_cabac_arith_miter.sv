@@ -12,6 +12,7 @@ module pav_ec_cabac_arith_miter
     input logic                 rst_n,
     input logic                 clear,
     input logic                 advance,
+    input logic                 count_restart,
     input logic                 in_valid,
     input bin_kind_e            in_kind,
     input logic                 in_value,
@@ -54,6 +55,7 @@ module pav_ec_cabac_arith_miter
       .rst_n          (rst_n),
       .clear          (clear),
       .advance        (advance),
+      .count_restart  (count_restart),
       .in_valid       (in_valid),
       .in_kind        (in_kind),
       .in_value       (in_value),
@@ -79,6 +81,7 @@ module pav_ec_cabac_arith_miter
       .rst_n          (rst_n),
       .clear          (clear),
       .advance        (advance),
+      .count_restart  (count_restart),
       .in_valid       (in_valid),
       .in_kind        (in_kind),
       .in_value       (in_value),
@@ -173,6 +176,8 @@ module pav_ec_cabac_arith_miter
       assert (u_design.head == u_mutant.head);
       assert (u_design.outstanding == u_mutant.outstanding);
       assert (u_design.first == u_mutant.first);
+      assert (u_design.closed_offset == u_mutant.closed_offset);
+      assert (u_design.flushed == u_mutant.flushed);
       if (resolve_coding) begin
         assert (u_design.resolve_bits == u_mutant.resolve_bits);
       end
