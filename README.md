@@ -256,10 +256,11 @@ Each line gives an open point and its reason.
    the design's stream underflows the CPB in three of them. They are listed
    in `dv/top/known_failures.tsv`. `make test-top-rc-long` is not part of
    `make check` because its design step takes about 14 minutes.
-2. Under CABAC, CBR and VBR run at the top level only in cases in which the
-   model forces no macroblock (`rc_cabac_cbr_pan_128x96`,
-   `rc_cabac_vbr_pan_128x96` and `rc_cabac_cbr_pan_320x240`, section 3.7 of
-   the test plan), because the forced modes are not built (issue 1). The bit
+2. Under CABAC, CBR and VBR match the model at the top level only in cases
+   in which the model forces no macroblock (`rc_cabac_cbr_pan_128x96`,
+   `rc_cabac_vbr_pan_128x96`, `rc_cabac_cbr_pan_320x240` and the random
+   reconfiguration cases, section 3.7 of the test plan), because the forced
+   modes are not built (issue 1). The bit
    count of the entropy coder equals `bits(k)` of the encoder specification
    (section 9.2) under both entropy modes (`make test-ec`).
 3. Under CABAC the I_PCM check uses the bound of `doc/encoder.rst` section
