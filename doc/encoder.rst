@@ -524,7 +524,9 @@ integer vector ``(isx, isy) = ((sx + 2) >> 2, (sy + 2) >> 2)``. The skip SADs
 are ``SAD_P(isx, isy)`` for the nine partitions.
 
 The macroblock is marked early-skip when ``SAD_0(isx, isy)`` is less than
-SKIP_THRESHOLD.LUMA (reset value 512). A value of 0 disables early skip. An early-skip macroblock ends its integer search here.
+SKIP_THRESHOLD.LUMA (reset value 512) and it is not restricted by the column
+refresh of section 9.6. A value of 0 disables early skip. An early-skip
+macroblock ends its integer search here.
 Its nine partition results are the vector ``s`` with ``SAD_P(isx, isy)``,
 and its 16x16 integer result is ``s``.
 
@@ -563,6 +565,13 @@ table of section 4.9. The coarse best ``(ub, vb)`` is the candidate of lowest
 cost, the first in scan order on equal cost. It stands for the integer
 vector ``(4ub, 4vb)``.
 
+In a macroblock that the column refresh restricts (section 9.6, refresh
+column ``c`` and macroblock column ``x < c``) an integer candidate
+``(vx, vy)`` with ``vx > 16 * (c - x) - 23`` is not searched, here with
+``vx = 4u`` and in the refinement. It takes no part in any minimum. The
+limit is at least -7, so the coarse candidates with ``u <= -2`` are always
+searched and the coarse best exists.
+
 4.6 Refinement
 --------------
 
@@ -589,14 +598,18 @@ The cost of integer candidate ``(vx, vy)`` for partition P is
 
 For each partition independently, the best vector is the candidate of lowest
 ``J_P`` over all candidates searched, the first in candidate order on equal
-cost.
+cost. The candidates that the column refresh leaves out (section 4.5) are
+the same for every partition. The window of the coarse best holds
+``4ub`` or, after clamping, ``-Rx``, both searched, so every partition has a
+best vector.
 
 4.7 Early exit
 --------------
 
 After each window, the lowest ``J_0`` found so far (16x16 partition, all
 windows searched up to here) is compared with EXIT_THRESHOLD (reset value 0).
-When it is less, no further window is searched and the results are those of
+When no candidate has been searched yet, because the column refresh left out
+every one, the search goes on. When it is less, no further window is searched and the results are those of
 the windows already searched. A value of 0 disables early exit. When the search exits before the third centre is
 reached, the coarse search result is not used, and hardware may stop the
 coarse search.
@@ -919,7 +932,8 @@ left macroblock's intra 4x4 search modes from its own S2 result (mode 2 when
 that macroblock was early-skip or was not searched), and for blocks on the
 top edge the final modes of the top macroblock (mode 2 when it is not intra
 4x4). The mode of lowest ``J4`` is chosen, the lowest mode number on equal
-cost. The block is then reconstructed with the quantization of section 2 at
+cost. In a refresh-column macroblock (section 9.6) with ``r > 0`` and
+``c + 1 < W``, modes 3 and 7 are not scored for block 5. The block is then reconstructed with the quantization of section 2 at
 the macroblock's QP (intra rounding, level clip under CAVLC), and that
 reconstruction is the prediction source for later blocks of the macroblock.
 ``J_I4`` is the sum of the chosen ``J4`` over the sixteen blocks.
@@ -1014,7 +1028,9 @@ source (chroma source repeated past the picture edge like luma). The
 macroblock is coded as P_Skip when ``SAD_Y`` is less than SKIP_THRESHOLD.LUMA
 and both ``SAD_Cb`` and ``SAD_Cr`` are less than SKIP_THRESHOLD.CHROMA
 (reset value 128). Otherwise it is coded as P_L0_16x16 with vector ``e`` and
-its residual.
+its residual. A macroblock that the column refresh restricts is never
+early-skip, and when rate control forces it, ``e`` must meet the limit of
+section 9.6 for it to be coded as P_Skip.
 
 7.4 Skip by zero residual
 -------------------------
@@ -1283,9 +1299,53 @@ outside this bound.
 9.6 Column refresh
 ------------------
 
-When GOP.REFRESH_ENABLE is set, one macroblock column of
-every P picture is forced intra. The column is ``(j - 1) mod W``, where
-``j`` counts the P pictures since the last IDR picture (the first P picture
-after an IDR has ``j = 1``). A forced-intra macroblock is not searched in S1
-or by the fractional search, and S3 chooses among the intra types only
-(section 7.1). Forced-intra macroblocks are never early-skip.
+When GOP.REFRESH_ENABLE is set, one macroblock column of every P picture is
+forced intra. The refresh column is ``c = (j - 1) mod W``, where ``j`` counts
+the P pictures since the last IDR picture (the first P picture after an IDR
+has ``j = 1``). A forced-intra macroblock is not searched in S1 or by the
+fractional search, and S3 chooses among the intra types only (section 7.1).
+Forced-intra macroblocks are never early-skip.
+
+The refreshed region of a P picture is columns 0 to ``c``. Its reference, the
+previous picture, was refreshed up to column ``c - 1``, but deblocking of the
+edge at luma sample ``x = 16c`` changes up to three luma samples and one
+chroma sample to the left of the edge from unrefreshed samples (clause 8.7.2),
+and the six-tap filter of clause 8.4.2.2.1 reads three samples beyond a
+block. So only luma samples ``0 .. 16c - 4`` and chroma samples
+``0 .. 8c - 2`` of the reference are reliable. A macroblock at column
+``x < c`` is restricted. Every vector of a restricted macroblock, for every
+partition and for P_Skip, must meet
+
+  ``mx <= Lx = 4 * (16 * (c - x) - 22)``
+
+in quarter samples. The rightmost luma sample that such a vector reads is
+then at most ``16c - 5`` and the rightmost chroma sample at most ``8c - 3``.
+Vertical components are not restricted, and at ``c = 0`` no macroblock is
+restricted. The rules that keep the restriction are these:
+
+* S1 leaves out every integer candidate with ``vx > 16 * (c - x) - 23``
+  (sections 4.5 to 4.7), and never marks a restricted macroblock early-skip
+  (section 4.3). The full form of the fractional search moves at most three
+  quarter samples from the integer vector, so every vector of section 5.5
+  meets ``Lx``.
+* A restricted macroblock decided as P_L0_16x16 at the exact skip vector
+  becomes P_Skip by section 7.4 only, and that vector is a searched one.
+* A restricted macroblock that rate control forces (section 9.5) is coded as
+  P_Skip when the exact skip vector ``e`` meets ``ex <= Lx``. Otherwise it is
+  coded as a forced intra macroblock, intra 16x16 with the mode of section
+  6.2, the chroma mode of section 6.3 and every level 0.
+* In a refresh-column macroblock with ``r > 0`` and ``c + 1 < W``, block 5 of
+  the intra 4x4 search does not use modes 3 (Diagonal_Down_Left) and 7
+  (Vertical_Left), because they read the macroblock above and to the right,
+  which is not refreshed (section 6.4). Intra 16x16 and chroma prediction
+  read no samples to the right of the macroblock.
+
+A decoder that starts at a P picture, with any content in its reference,
+decodes every picture equal to the encoder's reconstruction from the end of
+the first complete sweep (refresh columns 0 to ``W - 1`` in consecutive P
+pictures) that begins at or after its start picture. The syntax decodes the
+same from the start picture on. In each picture of the sweep, column ``c`` is
+intra and predicted from the reconstruction of columns 0 to ``c`` only, and
+the restricted columns read the reliable part of the reference. The last
+picture of the sweep has no unrefreshed column, so its deblocked picture is
+equal as a whole.

@@ -533,9 +533,15 @@ void FrameCoder::code_macroblock(int mb_x, int mb_y, BitWriter &slice) {
   Mv       vectors[4];
   bool     skip_coded = false;
 
+  // a forced macroblock left of the refresh column whose skip vector reads
+  // unrefreshed samples is coded as forced intra instead (section 9.6)
+  const bool skip_beyond_limit =
+      restricted(mb_x) && skip.x > refresh_vector_limit(refresh_column_, mb_x);
+  const bool forced_fallback = forced && skip_beyond_limit;
+
   const long intra16_cost = 16L * estimate.intra16_satd + long(lambda) * (p_picture ? 7 : 5);
   const long intra4_cost  = estimate.intra4_cost + long(lambda) * (p_picture ? 5 : 1);
-  if (!p_picture || forced_intra) {
+  if (!p_picture || forced_intra || forced_fallback) {
     // a macroblock forced by rate control is intra 16x16 (section 9.5)
     work.type = options_.intra4x4_search && !forced && intra4_cost < intra16_cost ? MbType::I_4X4
                                                                                   : MbType::I_16X16;

@@ -153,6 +153,7 @@ class FrameCoder {
   Mv        exact_skip(int mb_x, int mb_y) const;
 
   // S1 and S2
+  bool             restricted(int mb_x) const;
   MacroblockSearch search_context(int mb_x, int mb_y) const;
   void integer_search(int mb_x, int mb_y, SearchResult &result);
   void fractional_search(int mb_x, int mb_y, const SearchResult &search, EstimateResult &estimate);

@@ -68,6 +68,8 @@ void FrameCoder::intra4x4_search(int mb_x, int mb_y, EstimateResult &estimate) {
   neighbours.avail_top       = mb_y > 0;
   neighbours.avail_top_right = mb_y > 0 && mb_x + 1 < width_mbs_;
   neighbours.avail_top_left  = mb_y > 0 && mb_x > 0;
+  neighbours.top_right_unrefreshed =
+      type_ == FrameType::P && mb_x == refresh_column_ && neighbours.avail_top_right;
   if (neighbours.avail_top)
     for (int x = 0; x < 16; x++) neighbours.top[1 + x] = recon.y(16 * mb_x + x, 16 * mb_y - 1);
   if (neighbours.avail_top_right)

@@ -319,6 +319,10 @@ struct MacroblockSearch {
   const uint8_t *source         = nullptr;  // 256 luma samples, edges repeated
   int            qp             = 26;       // rate control QP of the macroblock
   int            search_range_x = 64;
+  // Left of the refresh column: no early skip, and no integer candidate with
+  // vx above limit_x (whole samples)
+  bool           restricted     = false;
+  int            limit_x        = 0;
 };
 
 struct IntegerSearchResult {
@@ -364,7 +368,16 @@ struct Intra4x4Neighbours {
   bool    avail_top_left  = false;
   int     left_modes[4]   = {2, 2, 2, 2};  // right column of the left macroblock
   int     top_modes[4]    = {2, 2, 2, 2};  // bottom row of the top macroblock
+  // Refresh column below an unrefreshed top-right macroblock: block 5 leaves out
+  // modes 3 and 7
+  bool    top_right_unrefreshed = false;
 };
+
+// Column refresh of the encoder specification, section 9.6. The whole-sample
+// limit of a restricted integer candidate, and the quarter-sample limit of a
+// restricted final vector.
+int refresh_integer_limit(int refresh_column, int mb_x);
+int refresh_vector_limit(int refresh_column, int mb_x);
 
 // Intra 4x4 search with its closed loop. Sets modes (raster order), returns J_I4.
 long intra4x4_search(const uint8_t source[256], const Intra4x4Neighbours &neighbours, int qp,

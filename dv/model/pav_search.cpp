@@ -107,6 +107,11 @@ Mv FrameCoder::exact_skip(int mb_x, int mb_y) const {
 // -----------------------------------------------------------------------------
 // S1 and S2 steps
 // -----------------------------------------------------------------------------
+// Left of the refresh column of a P picture (section 9.6)
+bool FrameCoder::restricted(int mb_x) const {
+  return type_ == FrameType::P && refresh_column_ >= 0 && mb_x < refresh_column_;
+}
+
 MacroblockSearch FrameCoder::search_context(int mb_x, int mb_y) const {
   MacroblockSearch search;
   search.reference      = reference_;
@@ -115,6 +120,8 @@ MacroblockSearch FrameCoder::search_context(int mb_x, int mb_y) const {
   search.source         = source_mb_;
   search.qp             = current_qp_;
   search.search_range_x = options_.search_range_x;
+  search.restricted     = restricted(mb_x);
+  search.limit_x        = refresh_integer_limit(refresh_column_, mb_x);
   return search;
 }
 

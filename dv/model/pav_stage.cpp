@@ -136,7 +136,7 @@ IntegerSearchResult integer_search(const MacroblockSearch &search, int predictor
   // skip SAD
   int skip_sads[9];
   partition_sads(search, reference, (skip_x + 2) >> 2, (skip_y + 2) >> 2, skip_sads);
-  if (skip_threshold != 0 && skip_sads[0] < skip_threshold) {
+  if (!search.restricted && skip_threshold != 0 && skip_sads[0] < skip_threshold) {
     result.early_skip = true;
     for (int p = 0; p < 9; p++) {
       result.vector_x[p] = int16_t(skip_x);
@@ -178,6 +178,7 @@ IntegerSearchResult integer_search(const MacroblockSearch &search, int predictor
   long coarse_cost = -1;
   for (int v = -8; v <= 8; v++) {
     for (int u = -range_x / 4; u <= range_x / 4; u++) {
+      if (search.restricted && 4 * u > search.limit_x) continue;
       int sad = 0;
       for (int j = 0; j < 4; j++)
         for (int i = 0; i < 4; i++)
@@ -217,6 +218,7 @@ IntegerSearchResult integer_search(const MacroblockSearch &search, int predictor
       for (int i = -4; i <= 4; i++) {
         const int vx = centre_x + i;
         const int vy = centre_y + j;
+        if (search.restricted && vx > search.limit_x) continue;
         int       sads[9];
         partition_sads(search, reference, vx, vy, sads);
         const long vector_cost =
@@ -233,8 +235,8 @@ IntegerSearchResult integer_search(const MacroblockSearch &search, int predictor
       }
     }
 
-    // early exit
-    if (exit_threshold != 0 && best_cost[0] < exit_threshold) break;
+    // early exit, never from a window whose candidates were all left out
+    if (exit_threshold != 0 && best_cost[0] >= 0 && best_cost[0] < exit_threshold) break;
   }
   return result;
 }
@@ -376,6 +378,12 @@ int choose_chroma8x8(const uint8_t source_cb[64], const uint8_t source_cr[64],
 // -----------------------------------------------------------------------------
 // Intra 4x4 search
 // -----------------------------------------------------------------------------
+int refresh_integer_limit(int refresh_column, int mb_x) { return 16 * (refresh_column - mb_x) - 23; }
+
+int refresh_vector_limit(int refresh_column, int mb_x) {
+  return 4 * (16 * (refresh_column - mb_x) - 22);
+}
+
 bool intra4x4_sample_available(int x, int y, int block_index, bool avail_left, bool avail_top,
                                bool avail_top_right, bool avail_top_left) {
   static const int coding_index[16] = {0, 1, 4, 5, 2, 3, 6, 7, 8, 9, 12, 13, 10, 11, 14, 15};
@@ -440,9 +448,9 @@ long intra4x4_search(const uint8_t source[256], const Intra4x4Neighbours &neighb
     for (int mode = 0; mode < 9; mode++) {
       bool usable;
       switch (mode) {
-        case 0:
+        case 0: usable = avail_top; break;
         case 3:
-        case 7: usable = avail_top; break;
+        case 7: usable = avail_top && !(block_index == 5 && neighbours.top_right_unrefreshed); break;
         case 1:
         case 8: usable = avail_left; break;
         case 2: usable = true; break;

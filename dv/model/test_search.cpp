@@ -240,7 +240,12 @@ class PictureCheck {
     if (c > 0 && b.exists && !(left.x == 0 && left.y == 0) && !(b.inter && b.v.x == 0 && b.v.y == 0)) s = p;
     expect(m.skip_vector_x == s.x && m.skip_vector_y == s.y, where + "speculative skip vector");
     const int isx = (s.x + 2) >> 2, isy = (s.y + 2) >> 2;
-    const bool early = job_.skip_threshold != 0 && sad(c, r, 0, isx, isy) < job_.skip_threshold;
+    // column refresh: no early skip and no candidate right of the limit
+    const bool restricted = c < refresh_column_;
+    const int  limit      = 16 * (refresh_column_ - c) - 23;
+    auto       left_out   = [&](int vx) { return restricted && vx > limit; };
+    const bool early =
+        !restricted && job_.skip_threshold != 0 && sad(c, r, 0, isx, isy) < job_.skip_threshold;
     expect(m.early_skip == early, where + "early skip");
     if (early) {
       check_early_skip(where, c, r);
@@ -270,6 +275,7 @@ class PictureCheck {
     bool first = true;
     for (int v = -8; v <= 8; v++) {
       for (int u = -range_x / 4; u <= range_x / 4; u++) {
+        if (left_out(4 * u)) continue;
         long cost = 0;
         for (int j = 0; j < 4; j++)
           for (int i = 0; i < 4; i++) cost += std::abs(ds[j][i] - decimated_ref(4 * c + u + i, 4 * r + v + j));
@@ -300,6 +306,7 @@ class PictureCheck {
       for (int j = -4; j <= 4; j++) {
         for (int i = -4; i <= 4; i++) {
           const int vx = centre.x + i, vy = centre.y + j;
+          if (left_out(vx)) continue;
           for (int part = 0; part < 9; part++) {
             const int  value = sad(c, r, part, vx, vy);
             const long cost  = value + long(lambda_sad_table[qp]) * (golomb_bits(4 * vx - p.x) + golomb_bits(4 * vy - p.y));
@@ -311,7 +318,7 @@ class PictureCheck {
           }
         }
       }
-      if (job_.exit_threshold != 0 && best[0] < job_.exit_threshold) break;
+      if (job_.exit_threshold != 0 && best[0] >= 0 && best[0] < job_.exit_threshold) break;
     }
     for (int part = 0; part < 9; part++) {
       expect(m.integer_x[part] == chosen[part].x && m.integer_y[part] == chosen[part].y,
@@ -472,7 +479,9 @@ class PictureCheck {
         long    lowest = -1;
         uint8_t kept[16];
         for (int mode = 0; mode < 9; mode++) {
-          const bool usable = mode == 2 || ((mode == 0 || mode == 3 || mode == 7) && has_top) ||
+          const bool unrefreshed = refresh && index == 5 && r > 0 && c + 1 < width_mbs_;
+          const bool usable = mode == 2 || (mode == 0 && has_top) ||
+                              ((mode == 3 || mode == 7) && has_top && !unrefreshed) ||
                               ((mode == 1 || mode == 8) && has_left) ||
                               ((mode == 4 || mode == 5 || mode == 6) && has_top && has_left && has_corner);
           if (!usable) continue;

@@ -147,7 +147,8 @@ BufferTrace trace_buffer(const RateSettings& settings, size_t first, const std::
 // Recovery
 // -----------------------------------------------------------------------------
 // Decodes from frame `from` on with the parameter sets of the run's first
-// access unit and compares the pictures from one refresh period on. Missing
+// access unit and compares the pictures from the end of the first refresh
+// sweep (columns 0 to W - 1) that begins at or after `from`. Missing
 // references make the decoder complain, so its messages are kept, not failed.
 void check_recovery(const std::vector<CodedFrame>& frames, const std::vector<JobSpec>& jobs,
                     const std::vector<ParsedPicture>& parsed, size_t from, const std::string& stem,
@@ -174,17 +175,22 @@ void check_recovery(const std::vector<CodedFrame>& frames, const std::vector<Job
     ++end;
   }
 
-  const JobSpec& job    = jobs[frames[from].job];
-  const size_t   period = (job.width + 15) / 16;
-  if (end - from <= period) {
-    errors.push_back("recovery: only " + std::to_string(end - from) + " P pictures from frame " +
-                     std::to_string(from) + ", fewer than one refresh period and one more");
+  // refresh column (j - 1) mod W of the j-th P picture after the IDR picture
+  const JobSpec& job       = jobs[frames[from].job];
+  const size_t   period    = (job.width + 15) / 16;
+  const size_t   column    = (from - first - 1) % period;
+  const size_t   sweep     = column == 0 ? from : from + period - column;
+  const size_t   recovered = sweep + period - 1;
+  if (recovered >= end) {
+    errors.push_back("recovery: the sweep from frame " + std::to_string(sweep) + " ends at frame " +
+                     std::to_string(recovered) + ", past the last P picture " + std::to_string(end - 1));
     return;
   }
 
-  std::string stream_path  = stem + "_recovery.264";
-  std::string decoded_path = stem + "_recovery.nv12";
-  std::string log_path     = stem + "_recovery.log";
+  const std::string tag          = "_recovery" + std::to_string(from);
+  std::string       stream_path  = stem + tag + ".264";
+  std::string       decoded_path = stem + tag + ".nv12";
+  std::string       log_path     = stem + tag + ".log";
   if (!write_file(stream_path, stream)) {
     errors.push_back("recovery: cannot write " + stream_path);
     return;
@@ -214,7 +220,7 @@ void check_recovery(const std::vector<CodedFrame>& frames, const std::vector<Job
   unsigned checked = 0;
   for (size_t back = 0; back < count; ++back) {
     size_t index = end - 1 - back;
-    if (index < from + period) break;
+    if (index < recovered) break;
     Nv12 picture_out;
     picture_out.width  = job.width;
     picture_out.height = job.height;
@@ -226,13 +232,14 @@ void check_recovery(const std::vector<CodedFrame>& frames, const std::vector<Job
     ++checked;
     if (differences != 0) {
       errors.push_back("recovery: frame " + std::to_string(index) + ", " + std::to_string(index - from) +
-                       " pictures after the decode started at frame " + std::to_string(from) + " (period " +
-                       std::to_string(period) + "), differs from the reconstruction in " +
-                       std::to_string(differences) + " samples");
+                       " pictures after the decode started at frame " + std::to_string(from) +
+                       " (sweep ends at frame " + std::to_string(recovered) +
+                       "), differs from the reconstruction in " + std::to_string(differences) + " samples");
     }
   }
   std::printf("    recovery from frame %zu: %zu pictures decoded, %u compared from frame %zu on\n", from, count,
-              checked, from + period);
+              checked, recovered);
+  if (checked == 0) errors.push_back("recovery: no picture compared from frame " + std::to_string(from));
 }
 
 }  // namespace
@@ -290,7 +297,8 @@ std::vector<std::string> check_rate(const StreamCase& entry, const std::vector<C
                                     const std::vector<JobSpec>& jobs, const std::string& stem) {
   std::vector<std::string> errors;
   const RateChecks&        checks = entry.rate;
-  if (!checks.buffer && !checks.windows && !checks.refresh && checks.recovery_from < 0 && !checks.frame_settings) {
+  if (!checks.buffer && !checks.windows && !checks.refresh && checks.recovery_starts.empty() &&
+      !checks.frame_settings) {
     return errors;
   }
 
@@ -436,8 +444,8 @@ std::vector<std::string> check_rate(const StreamCase& entry, const std::vector<C
     if (columns_checked == 0) errors.push_back("refresh: no P picture with refresh enabled");
   }
 
-  if (checks.recovery_from >= 0) {
-    check_recovery(frames, jobs, parsed, static_cast<size_t>(checks.recovery_from), stem, errors);
+  for (int start : checks.recovery_starts) {
+    check_recovery(frames, jobs, parsed, static_cast<size_t>(start), stem, errors);
   }
 
   // Settings of each job seen in its own frame: size, IDR at a size change,

@@ -357,10 +357,25 @@ void add_rc_cases(std::vector<StreamCase>& cases) {
   columns.rate.refresh = true;
   cases.push_back(columns);
 
-  // Decoding starts at the fifth P picture, whose refresh column is 4
-  StreamCase recovery         = make_case("rc_refresh_recovery_128x96", "rc", refresh);
-  recovery.rate.recovery_from = 5;
+  // Decodes start at the first P picture of a sweep, in mid-sweep, at the
+  // last column and at the start of the second sweep
+  StreamCase recovery           = make_case("rc_refresh_recovery_128x96", "rc", refresh);
+  recovery.rate.recovery_starts = {1, 5, 8, 9};
   cases.push_back(recovery);
+  StreamCase recovery_cabac           = make_case("rc_refresh_recovery_cabac_128x96", "rc", with_cabac(refresh));
+  recovery_cabac.rate.recovery_starts = {3, 8};
+  cases.push_back(recovery_cabac);
+
+  // Eleven columns, with the pan pointing most vectors to the right
+  std::vector<JobSpec> wide = sequence_jobs("rc_pan_176x96", 30);
+  for (JobSpec& job : wide) job.gop = gop(0, true);
+  StreamCase wide_cavlc           = make_case("rc_refresh_recovery_176x96", "rc", wide);
+  wide_cavlc.rate.recovery_starts = {2, 12};
+  wide_cavlc.rate.refresh         = true;
+  cases.push_back(wide_cavlc);
+  StreamCase wide_cabac           = make_case("rc_refresh_recovery_cabac_176x96", "rc", with_cabac(wide));
+  wide_cabac.rate.recovery_starts = {1, 7};
+  cases.push_back(wide_cabac);
 
   cases.push_back(rc_case("rc_vbr_peak_128x96", "rc",
                           at_rate(sequence_jobs("rc_pan_128x96", 24), kRcModeVbr, 40000, 60000)));

@@ -83,8 +83,9 @@ struct RateChecks {
   bool     windows        = false;  // CBR one-second windows within 5% of the bit rate
   unsigned first_window   = 10;     // first picture, after the rate settings took effect, of a window
   bool     refresh        = false;  // the refresh column of every P picture is intra
-  int      recovery_from  = -1;     // a decode from this P picture on equals the reconstruction
-                                    // once one refresh period has passed
+  // P pictures to start a decode at; from the end of the first refresh sweep
+  // that begins at or after the start, the decode equals the reconstruction
+  std::vector<int> recovery_starts;
   bool     frame_settings = false;  // size, picture type, slice QP and filler follow each job
 };
 

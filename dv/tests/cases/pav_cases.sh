@@ -85,6 +85,8 @@ case $name in
                          --after-noise 6 ;;
   rc_pan_128x96)       synth camera --width 128 --height 96 --frames 24 --seed 61 \
                          --pan-x 0.75 --pan-y 0.5 --noise 1 ;;
+  rc_pan_176x96)       synth camera --width 176 --height 96 --frames 30 --seed 71 \
+                         --pan-x 2.5 --pan-y -0.5 --noise 1 ;;
   rc_pan_96x64)        synth camera --width 96 --height 64 --frames 6 --seed 67 \
                          --pan-x -1.5 --pan-y 0.25 --noise 1 ;;
   *) echo "pav_cases.sh: no sequence named $name" >&2; exit 1 ;;
