@@ -22,6 +22,7 @@ package pav_pkg;
   localparam int STRIDE_W = 16;
   localparam int MB_X_W = 7;  // up to 128 macroblock columns
   localparam int MB_Y_W = 7;  // up to 128 macroblock rows
+  localparam int REFRESH_LIMIT_W = 8;  // integer vx limit of the column refresh, -7 to 64
   localparam int MB_INDEX_W = 14;
   localparam int FRAME_NUM_W = 4;  // log2_max_frame_num = 4
   localparam int IDR_ID_W = 16;
@@ -289,6 +290,8 @@ package pav_pkg;
     logic                             early_skip;
     logic                             force_intra;          // refresh column
     logic                             forced;               // bit limit of the frame is near
+    logic                             restricted;           // left of the refresh column
+    logic [REFRESH_LIMIT_W-1:0]       limit_x;              // largest integer vx, signed
     mv_t                              skip_vector;
     mv_t                              estimated_predictor;
     motion_nbr_t                      top_neighbour;        // B of the estimated predictor

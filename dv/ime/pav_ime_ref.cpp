@@ -7,6 +7,8 @@
 #include <cstdlib>
 #include <vector>
 
+#include "pav_model.h"
+
 namespace {
 
 // -----------------------------------------------------------------------------
@@ -282,6 +284,40 @@ extern "C" void ime_expect(int mb_x, int mb_y, int qp, int p_picture, int force_
       }
     }
     if (best_cost[0] < exit_threshold) break;
+  }
+}
+
+// The same macroblock left of the refresh column, from the reference model.
+// Only the partition results and the early-skip mark are replaced.
+extern "C" void ime_model_expect(int mb_x, int mb_y, int qp, int sx, int sy, int px, int py,
+                                 int range_x, int skip_threshold, int exit_threshold,
+                                 int refresh_column) {
+  pav_model::Picture reference;
+  reference.allocate(width(), height(), width());
+  for (int y = 0; y < height(); y++)
+    for (int x = 0; x < width(); x++) reference.y(x, y) = uint8_t(ref_at(x, y));
+  uint8_t source[256];
+  for (int y = 0; y < 16; y++)
+    for (int x = 0; x < 16; x++) source[16 * y + x] = uint8_t(src_at(16 * mb_x + x, 16 * mb_y + y));
+
+  pav_model::MacroblockSearch search;
+  search.reference      = &reference;
+  search.mb_x           = mb_x;
+  search.mb_y           = mb_y;
+  search.source         = source;
+  search.qp             = qp;
+  search.search_range_x = range_x;
+  search.restricted     = mb_x < refresh_column;
+  search.limit_x        = pav_model::refresh_integer_limit(refresh_column, mb_x);
+  const pav_model::IntegerSearchResult found =
+      pav_model::integer_search(search, px, py, sx, sy, skip_threshold, exit_threshold);
+
+  Expected &e  = g_expected;
+  e.early_skip = found.early_skip ? 1 : 0;
+  for (int part = 0; part < kPartitions; part++) {
+    e.vx[part]  = found.vector_x[part];
+    e.vy[part]  = found.vector_y[part];
+    e.sad[part] = found.sad[part];
   }
 }
 

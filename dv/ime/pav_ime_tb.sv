@@ -17,6 +17,7 @@ module pav_ime_tb
   localparam int RANGE_Y = 32;
   localparam int CYCLE_LIMIT = 320;
   localparam int STALLED_EXITS_MIN = 20;
+  localparam int RESTRICTED_MIN = 40;
 
   // ---------------------------------------------------------------------------
   // Reference
@@ -58,6 +59,19 @@ module pav_ime_tb
     input int skip_threshold,
     input int exit_threshold
   );
+  import "DPI-C" function void ime_model_expect(
+    input int mb_x,
+    input int mb_y,
+    input int qp,
+    input int sx,
+    input int sy,
+    input int px,
+    input int py,
+    input int range_x,
+    input int skip_threshold,
+    input int exit_threshold,
+    input int refresh_column
+  );
   import "DPI-C" function int ime_expected_early_skip();
   import "DPI-C" function int ime_expected_x(input int part);
   import "DPI-C" function int ime_expected_y(input int part);
@@ -96,6 +110,10 @@ module pav_ime_tb
   pav_dec_rd_if dec_bus ();
   pav_ime_out_if out_bus ();
 
+  // Refresh column of the picture, -1 without column refresh
+  assign rc_bus.refresh_on     = (test_refresh_column >= 0);
+  assign rc_bus.refresh_column = MB_X_W'((test_refresh_column >= 0) ? test_refresh_column : 0);
+
   pav_ime #(
       .SEARCH_RANGE_X(SEARCH_RANGE_X)
   ) u_dut (
@@ -121,6 +139,9 @@ module pav_ime_tb
   int          dec_stretches;
   int          test_qp;
   int          test_force_intra;
+  int          test_refresh_column;
+  int          restricted_count;
+  int          restricted_limited;
   mv_t         test_skip_vector;
   mv_t         test_predictor;
   motion_nbr_t test_top;
@@ -389,6 +410,7 @@ module pav_ime_tb
     int          elapsed;
     ime_result_t entry;
     string       where;
+    bit          restricted;
 
     test_qp                             = qp;
     test_force_intra                    = force_intra;
@@ -412,6 +434,11 @@ module pav_ime_tb
 
     ime_expect(mb_x, mb_y, qp, p_picture, force_intra, sx, sy, px, py, SEARCH_RANGE_X,
                skip_threshold, exit_threshold);
+    restricted = (p_picture != 0) && (mb_x < test_refresh_column);
+    if (restricted) begin
+      ime_model_expect(mb_x, mb_y, qp, sx, sy, px, py, SEARCH_RANGE_X, skip_threshold,
+                       exit_threshold, test_refresh_column);
+    end
 
     @(posedge clk);
     stage_bus.start <= 1'b1;
@@ -458,8 +485,20 @@ module pav_ime_tb
       if (elapsed > worst_skip_cycles) worst_skip_cycles = elapsed;
     end
 
+    // Column refresh: the hand-off carries the limit, and the model's results
+    // are checked below
+    if (entry.restricted != restricted) begin
+      $display("FAIL ime restricted %0d expected %0d at %s", entry.restricted, restricted, where);
+      failures++;
+    end
+    if (restricted) begin
+      restricted_count++;
+      if (int'(entry.limit_x) < SEARCH_RANGE_X) restricted_limited++;
+    end
+
     // Coarse best, whenever the coarse search ran to its end
-    if (p_picture != 0 && force_intra == 0 && !entry.early_skip && u_dut.coarse_finished) begin
+    if (p_picture != 0 && force_intra == 0 && !restricted && !entry.early_skip &&
+        u_dut.coarse_finished) begin
       coarse_checks++;
       if (int'(u_dut.coarse_x) != ime_expected_coarse_x() ||
           int'(u_dut.coarse_y) != ime_expected_coarse_y()) begin
@@ -536,6 +575,7 @@ module pav_ime_tb
         limit_y = 4 * RANGE_Y;
         qp = int'($urandom_range(0, 51));
         force_intra = (int'($urandom_range(0, 15)) == 0) ? 1 : 0;
+        if (test_refresh_column >= 0) force_intra = (mb_x == test_refresh_column) ? 1 : 0;
         unique case (exit_mode)
           0: exit_threshold = 0;
           1: exit_threshold = int'($urandom_range(0, 4000));
@@ -649,6 +689,9 @@ module pav_ime_tb
     static_count           = 0;
     count_enable           = 1'b0;
     stall_percent          = 0;
+    test_refresh_column    = -1;
+    restricted_count       = 0;
+    restricted_limited     = 0;
     latency_max            = 2;
     dec_stretches          = 0;
     frame_bus.cfg          = '0;
@@ -708,6 +751,17 @@ module pav_ime_tb
     run_picture(2, 8, SEARCH_RANGE_X, RANGE_Y, 0, 0, 1, 2);
     run_picture(2, 9, -SEARCH_RANGE_X, -RANGE_Y, 0, 0, 1, 2);
     run_picture(2, 10, SEARCH_RANGE_X - 2, -RANGE_Y + 1, 0, 0, 1, 1);
+    // Column refresh: motion to the right, so that the limit of the macroblocks
+    // left of the column decides, with early skip and early exit on and off
+    test_refresh_column = 3;
+    run_picture(0, 19, 20, 2, 0, 0, 1, 1);
+    run_picture(3, 20, 6, 0, 900, 0, 1, 3);
+    test_refresh_column = WIDTH_MBS - 1;
+    run_picture(0, 21, 28, -4, 0, 2, 1, 1);
+    run_picture(2, 22, SEARCH_RANGE_X, 0, 0, 1, 1, 2);
+    test_refresh_column = 1;
+    run_picture(0, 23, 9, 5, 400, 2, 1, 0);
+    test_refresh_column = -1;
     // Intra picture
     run_picture(0, 11, 0, 0, 0, 0, 0, 0);
     // Abort
@@ -715,6 +769,11 @@ module pav_ime_tb
     latency_max   = 6;
     run_abort(12);
 
+    if (restricted_limited < RESTRICTED_MIN) begin
+      $display("FAIL ime %0d macroblocks with a refresh limit inside the range, %0d needed",
+               restricted_limited, RESTRICTED_MIN);
+      failures++;
+    end
     if (stalled_exits < STALLED_EXITS_MIN) begin
       $display("FAIL ime %0d early exits with a stalled coarse search, %0d needed", stalled_exits,
                STALLED_EXITS_MIN);
@@ -731,6 +790,8 @@ module pav_ime_tb
     end
     $display("ime: %0d macroblocks, %0d early skip, %0d early exit, %0d coarse checks",
              macroblocks, early_skips, early_exits, coarse_checks);
+    $display("ime: %0d macroblocks left of the refresh column, %0d with the limit inside the range",
+             restricted_count, restricted_limited);
     $display("ime: %0d early exits with the coarse search held by a stalled decimated port",
              stalled_exits);
     $display(

@@ -22,6 +22,8 @@ interface pav_rc_if;
   logic        [        QP_W-1:0] mb_qp;
   logic                           mb_force_intra;  // refresh column
   logic                           mb_forced;  // frame bit limit near
+  logic                           refresh_on;  // column refresh in this P picture
+  logic        [      MB_X_W-1:0] refresh_column;
   logic                           filler_valid;  // filler bytes to append after the frame
   logic        [BYTE_COUNT_W-1:0] filler_bytes;
 
@@ -42,6 +44,8 @@ interface pav_rc_if;
       output mb_qp,
       output mb_force_intra,
       output mb_forced,
+      output refresh_on,
+      output refresh_column,
       output filler_valid,
       output filler_bytes
   );
@@ -67,6 +71,8 @@ interface pav_rc_if;
       input mb_qp_valid,
       input mb_qp,
       input mb_forced,
-      input mb_force_intra
+      input mb_force_intra,
+      input refresh_on,
+      input refresh_column
   );
 endinterface

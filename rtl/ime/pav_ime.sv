@@ -26,6 +26,7 @@ module pav_ime
   localparam int CENTRE_LIMIT_Y = RANGE_Y - REACH;
   localparam int LOAD_COUNT_W = $clog2(REGION_SIDE + 1);
   localparam int OUTSTANDING_W = 6;
+  localparam int REFRESH_NEAR = 5;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -116,6 +117,8 @@ module pav_ime
   logic                   coarse_finished;
   logic    [   SAD_W-1:0] skip_sads       [PARTITIONS];
   logic                   is_p_picture;
+  logic                   restricted;
+  int_mv_t                limit_x;
 
   assign is_p_picture = (frame.cfg.frame_type == FRAME_P);
   assign lambda       = lambda_sad(qp);
@@ -202,6 +205,8 @@ module pav_ime
       .centre_y       (centre_y),
       .predictor      (predictor),
       .lambda         (lambda),
+      .restricted     (restricted),
+      .limit_x        (limit_x),
       .read_row       (read_row),
       .read_quads     (read_quads),
       .busy           (select_busy),
@@ -232,6 +237,8 @@ module pav_ime
       .prepare    (coarse_prepare),
       .predictor  (predictor),
       .lambda     (lambda),
+      .restricted (restricted),
+      .limit_x    (limit_x),
       .start      (coarse_start),
       .mb_x       (mb.x),
       .mb_y       (mb.y),
@@ -361,7 +368,7 @@ module pav_ime
   // The skip SAD only grows, so once its rows so far reach the threshold the
   // macroblock is searched and its coarse cost tables can be built
   assign skip_ruled_out = (state == S_SKIP_PASS) && !searched &&
-      (skip_partial >= frame.cfg.coding.skip_threshold);
+      (restricted || (skip_partial >= frame.cfg.coding.skip_threshold));
 
   // Centre of the next window and whether an earlier window had it
   always_comb begin
@@ -646,6 +653,28 @@ module pav_ime
     end
   end
 
+  // Column refresh limit, 16 (c - x) - 23 whole samples, held at the range
+  // from five columns on
+  logic [MB_X_W-1:0] refresh_distance;
+
+  assign refresh_distance = rc.refresh_column - mb.x;
+
+  always_ff @(posedge clk_unit) begin
+    if (!rst_n) begin
+      restricted <= 1'b0;
+      limit_x    <= '0;
+    end else if (state == S_IDLE && stage.start) begin
+      restricted <= 1'b0;
+    end else if (state == S_FRONT && rc.mb_qp_valid) begin
+      restricted <= rc.refresh_on && (mb.x < rc.refresh_column);
+      if (refresh_distance > MB_X_W'(REFRESH_NEAR)) begin
+        limit_x <= int_mv_t'(SEARCH_RANGE_X);
+      end else begin
+        limit_x <= int_mv_t'(clamp_centre(MB_SIZE * int'(refresh_distance) - 23, SEARCH_RANGE_X));
+      end
+    end
+  end
+
   // Skip vector, predictor and the first two centres
   always_ff @(posedge clk_unit) begin
     if (state == S_FRONT && skip.resp_valid) begin
@@ -682,7 +711,9 @@ module pav_ime
       for (int part = 0; part < PARTITIONS; part++) begin
         skip_sads[part] <= partition_sad(first_quads, part);
       end
-      early_skip <= (partition_sad(first_quads, PARTITION_16X16) < frame.cfg.coding.skip_threshold);
+      early_skip <= !restricted && (partition_sad(
+          first_quads, PARTITION_16X16
+      ) < frame.cfg.coding.skip_threshold);
     end
   end
 
@@ -708,6 +739,8 @@ module pav_ime
     result.qp                  = qp;
     result.force_intra         = force_intra;
     result.forced              = forced;
+    result.restricted          = restricted;
+    result.limit_x             = limit_x;
     result.skip_vector         = skip_vector;
     result.estimated_predictor = predictor;
     result.top_neighbour       = top_neighbour;

@@ -39,7 +39,9 @@ module pav_ime_chk
     input logic                             drain_start,
     input logic                             select_busy,
     input mv_t         [    PARTITIONS-1:0] vectors0,
-    input mv_t         [    PARTITIONS-1:0] vectors1
+    input mv_t         [    PARTITIONS-1:0] vectors1,
+    input logic                             result_valid,
+    input ime_result_t                      result
 );
 
   localparam int LIMIT_X = 4 * SEARCH_RANGE_X;
@@ -51,6 +53,16 @@ module pav_ime_chk
           int'(vectors[part].y) > LIMIT_Y || int'(vectors[part].y) < -LIMIT_Y) begin
         return 1'b0;
       end
+    end
+    return 1'b1;
+  endfunction
+
+  // Every vector of a macroblock left of the refresh column meets its limit
+  function automatic logic within_refresh(input ime_result_t entry);
+    if (!entry.restricted) return 1'b1;
+    if (entry.early_skip) return 1'b0;
+    for (int part = 0; part < PARTITIONS; part++) begin
+      if (int'(entry.vectors[part].x) > 4 * int'($signed(entry.limit_x))) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -124,6 +136,8 @@ module pav_ime_chk
   assert property (done |-> in_range(vectors0));
   a_range1 :
   assert property (done |-> in_range(vectors1));
+  a_refresh_limit :
+  assert property (result_valid |-> within_refresh(result));
 
 endmodule
 
@@ -161,5 +175,7 @@ bind pav_ime pav_ime_chk #(
     .drain_start       (drain_start),
     .select_busy       (select_busy),
     .vectors0          (out.entry[0].vectors),
-    .vectors1          (out.entry[1].vectors)
+    .vectors1          (out.entry[1].vectors),
+    .result_valid      (state == S_OUTPUT),
+    .result            (result)
 );

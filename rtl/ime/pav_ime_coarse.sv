@@ -17,6 +17,8 @@ module pav_ime_coarse
     input  logic                               prepare,
     input  mv_t                                predictor,
     input  logic                [LAMBDA_W-1:0] lambda,
+    input  logic                               restricted,
+    input  int_mv_t                            limit_x,
     input  logic                               start,
     input  logic                [  MB_X_W-1:0] mb_x,
     input  logic                [  MB_Y_W-1:0] mb_y,
@@ -159,6 +161,17 @@ module pav_ime_coarse
     if (prepare) begin
       table_predictor <= predictor;
       table_lambda    <= lambda;
+    end
+  end
+
+  // Columns that the column refresh leaves out
+  logic [COLUMNS-1:0] column_blocked;
+
+  always_ff @(posedge clk) begin
+    if (prepare) begin
+      for (int column = 0; column < COLUMNS; column++) begin
+        column_blocked[column] <= restricted && (DEC_BLOCK * (column - REACH_X) > int'(limit_x));
+      end
     end
   end
 
@@ -352,7 +365,7 @@ module pav_ime_coarse
   end
 
   // Stage 3: costs
-  entry_t                 s3_costs [COLUMNS];
+  entry_t                 s3_costs  [COLUMNS];
   logic                   s3_valid;
   logic   [   VROW_W-1:0] s3_v;
   logic   [MV_COST_W-1:0] s2_cost_y;
@@ -368,8 +381,9 @@ module pav_ime_coarse
   always_ff @(posedge clk) begin
     if (s2_valid) begin
       for (int column = 0; column < COLUMNS; column++) begin
-        s3_costs[column].cost <= IME_COST_W'({s2_sads[column], 4'b0000}) +
-            IME_COST_W'(cost_x[column]) + IME_COST_W'(s2_cost_y);
+        s3_costs[column].cost <= (IME_COST_W'({s2_sads[column], 4'b0000}) +
+            IME_COST_W'(cost_x[column]) + IME_COST_W'(s2_cost_y)) |
+            {IME_COST_W{column_blocked[column]}};
         s3_costs[column].index <= COLUMN_W'(unsigned'(column));
       end
       s3_v <= s2_v;

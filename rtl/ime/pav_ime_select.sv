@@ -18,6 +18,8 @@ module pav_ime_select
     input  int_mv_t                      centre_y,
     input  mv_t                          predictor,
     input  logic       [   LAMBDA_W-1:0] lambda,
+    input  logic                         restricted,
+    input  int_mv_t                      limit_x,
     output logic       [            3:0] read_row,
     input  quad_sads_t [WINDOW_SIDE-1:0] read_quads,
     output logic                         busy,
@@ -127,15 +129,19 @@ module pav_ime_select
   end
 
   // The next window may be chosen while this drain runs
-  int_mv_t drain_x;
-  int_mv_t drain_y;
-  logic    drain_bank;
+  int_mv_t                   drain_x;
+  int_mv_t                   drain_y;
+  logic                      drain_bank;
+  logic    [WINDOW_SIDE-1:0] drain_blocked;
 
   always_ff @(posedge clk) begin
     if (drain_start) begin
       drain_x    <= centre_x;
       drain_y    <= centre_y;
       drain_bank <= table_bank;
+      for (int dx = 0; dx < WINDOW_SIDE; dx++) begin
+        drain_blocked[dx] <= restricted && (int'(centre_x) + dx - WINDOW_REACH > int'(limit_x));
+      end
     end
   end
 
@@ -159,8 +165,8 @@ module pav_ime_select
   // Stage B: partition SADs and vector costs
   // ---------------------------------------------------------------------------
 
-  logic [    SAD_W-1:0] b_sads  [WINDOW_SIDE] [PARTITIONS];
-  logic [MV_COST_W-1:0] b_mvcost[WINDOW_SIDE];
+  logic [    SAD_W-1:0] b_sads   [WINDOW_SIDE] [PARTITIONS];
+  logic [MV_COST_W-1:0] b_mvcost [WINDOW_SIDE];
   logic [          3:0] b_row;
   logic                 b_valid;
   logic                 b_last;
@@ -215,7 +221,8 @@ module pav_ime_select
       for (int part = 0; part < PARTITIONS; part++) begin
         entry_t candidates[WINDOW_SIDE];
         for (int dx = 0; dx < WINDOW_SIDE; dx++) begin
-          candidates[dx].cost  = IME_COST_W'(b_sads[dx][part]) + IME_COST_W'(b_mvcost[dx]);
+          candidates[dx].cost  = (IME_COST_W'(b_sads[dx][part]) + IME_COST_W'(b_mvcost[dx])) |
+              {IME_COST_W{drain_blocked[dx]}};
           candidates[dx].index = INDEX_W'(unsigned'(dx));
         end
         for (int pair = 0; pair < LEVEL1_N - 1; pair++) begin

@@ -92,6 +92,8 @@ module pav_rc
       .qp          (rc.mb_qp),
       .force_intra (rc.mb_force_intra),
       .forced      (rc.mb_forced),
+      .refresh_on  (rc.refresh_on),
+      .refresh_mb_x(rc.refresh_column),
       .busy        (mb_busy)
   );
 

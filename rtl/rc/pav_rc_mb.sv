@@ -32,6 +32,8 @@ module pav_rc_mb
     output logic       [        QP_W-1:0] qp,
     output logic                          force_intra,
     output logic                          forced,
+    output logic                          refresh_on,
+    output logic       [      MB_X_W-1:0] refresh_mb_x,
     output logic                          busy
 );
 
@@ -101,6 +103,9 @@ module pav_rc_mb
       end
     end
   end
+
+  assign refresh_on   = (cfg.frame_type == FRAME_P) && cfg.coding.refresh_enable;
+  assign refresh_mb_x = column;
 
   // ---------------------------------------------------------------------------
   // Request
