@@ -40,14 +40,16 @@ void intra_ref(const uint8_t *source, const uint8_t *neighbours, int avail_top, 
 }
 
 // The model's intra 4x4 search, as the encoder runs it with
-// BuildOptions.intra4x4_search set. top: the top-left sample, the 16 samples
+// BuildOptions.intra4x4_search set, refresh_column set for the refresh column
+// of a P picture. top: the top-left sample, the 16 samples
 // above and the 4 above right. modes: the left macroblock's right block column
 // (4), then the top macroblock's bottom block row (4). result: sixteen modes in
 // raster order, then J_I4.
 void intra4_ref(const uint8_t *source, const uint8_t *top, const uint8_t *left,
-                const int *modes, int avail_top, int avail_left, int avail_top_right, int qp,
-                int cavlc, int *result) {
+                const int *modes, int avail_top, int avail_left, int avail_top_right,
+                int refresh_column, int qp, int cavlc, int *result) {
   Intra4x4Neighbours neighbours;
+  neighbours.top_right_unrefreshed = refresh_column != 0 && avail_top_right != 0;
   neighbours.avail_left      = avail_left != 0;
   neighbours.avail_top       = avail_top != 0;
   neighbours.avail_top_right = avail_top_right != 0;

@@ -9,6 +9,7 @@ module pav_intra_tb
 
   localparam int MAX_W = 6;
   localparam int MAX_H = 5;
+  localparam int REFRESH_PICTURES = 12;
   localparam int MAX_MBS = MAX_W * MAX_H;
   localparam int MB_TIMEOUT = 4000;
   localparam int WATCHDOG_CYCLES = 400_000;
@@ -38,6 +39,7 @@ module pav_intra_tb
     input int avail_top,
     input int avail_left,
     input int avail_top_right,
+    input int refresh_column,
     input int qp,
     input int cavlc,
     output int result[INTRA4_RESULTS]
@@ -87,6 +89,10 @@ module pav_intra_tb
   byte unsigned line_luma   [  MAX_H] [MAX_W*ROW_BYTES];
   byte unsigned line_chroma [  MAX_H] [MAX_W*ROW_BYTES];
   bit           skipped     [MAX_MBS];
+  bit           refresh_mb  [MAX_MBS];  // refresh column of a P picture
+  bit           refresh_test;
+  int           refresh_blocks;
+  int           refresh_changed;
   // Final intra 4x4 modes of the bottom block row above, per macroblock row
   int           line_modes  [  MAX_H] [          MAX_W] [        4];
   // Expected S2 modes, raster order, for the left neighbour of the next one
@@ -558,7 +564,18 @@ module pav_intra_tb
       modes[4+k] = r > 0 ? line_modes[r-1][c][k] : 2;
     end
     intra4_ref(luma, top, left, modes, r > 0 ? 1 : 0, c > 0 ? 1 : 0, right_avail ? 1 : 0,
-               mb_qp[index], frame_bus.cfg.coding.entropy_mode == ENTROPY_CAVLC ? 1 : 0, result4);
+               refresh_mb[index] ? 1 : 0, mb_qp[index],
+               frame_bus.cfg.coding.entropy_mode == ENTROPY_CAVLC ? 1 : 0, result4);
+
+    // Refresh column: count the blocks 5 (raster index 3) whose mode the rule
+    // changed
+    if (refresh_mb[index] && right_avail) begin
+      int unlimited[INTRA4_RESULTS];
+      refresh_blocks++;
+      intra4_ref(luma, top, left, modes, r > 0 ? 1 : 0, c > 0 ? 1 : 0, 1, 0, mb_qp[index],
+                 frame_bus.cfg.coding.entropy_mode == ENTROPY_CAVLC ? 1 : 0, unlimited);
+      if (unlimited[3] != result4[3]) refresh_changed++;
+    end
     for (int k = 0; k < 16; k++) begin
       expected.intra4_modes[k] = 4'(result4[k]);
       result_modes[index][k]   = result4[k];
@@ -593,6 +610,7 @@ module pav_intra_tb
     ime_bus.entry[0]       = '0;
     ime_bus.entry[1]       = '0;
     expect_done            = 1'b0;
+    refresh_test           = 1'b0;
   end
 
   task automatic begin_frame(input frame_type_e frame_type);
@@ -639,6 +657,9 @@ module pav_intra_tb
       $urandom()
     });
     entry.early_skip = early_skip;
+    refresh_mb[index] = refresh_test && (frame_bus.cfg.frame_type == FRAME_P) &&
+        ($urandom_range(0, 1) == 0);
+    entry.force_intra = refresh_mb[index];
     case ($urandom_range(
         0, 5
     ))
@@ -723,13 +744,35 @@ module pav_intra_tb
     int cycles;
     width_mbs  = width;
     height_mbs = height;
-    fill_picture($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 30), $urandom_range(0, 4) == 0);
+    if (refresh_test) fill_diagonal($urandom_range(3, 11));
+    else fill_picture($urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 30), $urandom_range(0, 4) == 0);
     begin_frame(frame_type);
     for (int index = 0; index < width * height; index++) begin
       bit early_skip;
       early_skip = int'($urandom_range(0, 99)) < skip_percent;
       run_macroblock(index, early_skip, cycles);
       if (!skipped[index] && cycles > max_cycles) max_cycles = cycles;
+    end
+  endtask
+
+  // Stripes along the anti-diagonal, which diagonal down left predicts
+  task automatic fill_diagonal(input int step);
+    for (int index = 0; index < width_mbs * height_mbs; index++) begin
+      for (int row = 0; row < MB_ROWS; row++) begin
+        for (int x = 0; x < ROW_BYTES; x++) begin
+          source[index][row][x] = 8'(step * (MB_SIZE * (index % width_mbs + index / width_mbs) +
+                                             x + row));
+        end
+      end
+    end
+    for (int r = 0; r < height_mbs; r++) begin
+      for (int x = 0; x < width_mbs * ROW_BYTES; x++) begin
+        line_luma[r][x]   = 8'(step * (x + MB_SIZE * r - 1));
+        line_chroma[r][x] = 8'(step * (x + MB_SIZE * r - 1));
+      end
+      for (int c = 0; c < width_mbs; c++) begin
+        for (int k = 0; k < 4; k++) line_modes[r][c][k] = 2;
+      end
     end
   endtask
 
@@ -910,6 +953,23 @@ module pav_intra_tb
     latency_max   = 20;
     run_picture(3, 2, FRAME_P, 20);
     run_abort(3, 2, 0, 40, 1'b0);
+
+    // Refresh-column macroblocks, whose block 5 leaves out modes 3 and 7
+    stall_percent   = 10;
+    latency_max     = 2;
+    refresh_blocks  = 0;
+    refresh_changed = 0;
+    refresh_test    = 1'b1;
+    for (int picture = 0; picture < REFRESH_PICTURES; picture++) begin
+      run_picture($urandom_range(2, MAX_W), $urandom_range(2, MAX_H), FRAME_P, 10);
+    end
+    refresh_test = 1'b0;
+    $display("intra: %0d refresh-column blocks 5 below an unrefreshed macroblock, %0d changed",
+             refresh_blocks, refresh_changed);
+    if (refresh_changed == 0) begin
+      $display("FAIL intra: the refresh-column rule never changed a block 5 mode");
+      errors++;
+    end
 
     // Abort with source reads in flight, which the window cache drops
     stall_percent = 0;

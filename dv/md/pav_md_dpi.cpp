@@ -234,7 +234,8 @@ void md_model_skip(int mb_x, int mb_y, int left_x, int left_y, int *skip_x, int 
 // The first decision of S3, as in the model's macroblock coder: the type by the
 // costs of the decision table, or the P_Skip candidate of an early-skip
 // macroblock at the exact skip vector. type follows the enumeration MbType.
-void md_model_decide(int mb_x, int mb_y, int p_picture, int early_skip, int qp,
+void md_model_decide(int mb_x, int mb_y, int p_picture, int early_skip, int forced,
+                     int refresh_column, int qp,
                      const int *fractional_x, const int *fractional_y, const int *type_costs,
                      int intra16_satd, int intra4_cost, int *type, int *quadrant_x,
                      int *quadrant_y, int *mvd_x,
@@ -248,9 +249,15 @@ void md_model_decide(int mb_x, int mb_y, int p_picture, int early_skip, int qp,
   const long intra16 = 16L * intra16_satd + lambda * (p_picture ? 7 : 5);
   const long intra4  = long(intra4_cost) + lambda * (p_picture ? 5 : 1);
 
-  if (!p_picture) {
-    chosen = intra4 < intra16 ? MbType::I_4X4 : MbType::I_16X16;
-  } else if (p_picture && early_skip) {
+  // A forced macroblock left of the refresh column with its skip vector past
+  // the limit is forced intra 16x16
+  const bool restricted = refresh_column >= 0 && mb_x < refresh_column;
+  const bool fallback =
+      forced && restricted && skip.x > pav_model::refresh_vector_limit(refresh_column, mb_x);
+
+  if (!p_picture || fallback) {
+    chosen = !forced && intra4 < intra16 ? MbType::I_4X4 : MbType::I_16X16;
+  } else if (p_picture && (early_skip || forced)) {
     chosen     = MbType::P_SKIP;
     vectors[0] = skip;
   } else {

@@ -16,6 +16,7 @@ module pav_md_tb;
   localparam int MAX_MBS_Y = 5;
   localparam int MAX_MBS = MAX_MBS_X * MAX_MBS_Y;
   localparam int FRAMES = 40;
+  localparam int REFRESH_FRAMES = 6;
   localparam int ABORT_PERIOD = 7;
   localparam int WAIT_LIMIT = 200;
   localparam int WATCHDOG_CYCLES = 400000;
@@ -77,6 +78,8 @@ module pav_md_tb;
     input int mb_y,
     input int p_picture,
     input int early_skip,
+    input int forced,
+    input int refresh_column,
     input int qp,
     input int fractional_x[9],
     input int fractional_y[9],
@@ -191,6 +194,10 @@ module pav_md_tb;
   int          skip_answers;
   int          zero_skips;
   bit          picture_mode;
+  bit          refresh_mode;
+  int          refresh_columns   [MAX_MBS];
+  int          refresh_fallbacks;
+  int          refresh_skips;
   int          model_frame;
   int          model_macroblocks;
   int          model_type_count  [  TYPES];
@@ -267,9 +274,10 @@ module pav_md_tb;
       repeat ($urandom_range(0, 3)) @(negedge clk);
       if (aborted) return;
 
-      result    = '0;
-      result.qp = picture_mode ? QP_W'(records[m][REC_QP]) : QP_W'($urandom_range(0, 51));
-      left      = (column > 0) ? ime_results[m-1].vectors[0] : random_vector(1'b1);
+      result             = '0;
+      refresh_columns[m] = -1;
+      result.qp          = picture_mode ? QP_W'(records[m][REC_QP]) : QP_W'($urandom_range(0, 51));
+      left               = (column > 0) ? ime_results[m-1].vectors[0] : random_vector(1'b1);
 
       if (p_picture) begin
         skip.req_valid     = 1'b1;
@@ -325,6 +333,18 @@ module pav_md_tb;
         // Early skip or a searched result
         result.early_skip = picture_mode ?
             records[m][REC_EARLY_SKIP] != 0 : ($urandom_range(0, 9) < 3);
+
+        // Column refresh: a refresh column up to six to the right, forced
+        // macroblocks by rate control, never early-skip
+        if (refresh_mode) begin
+          refresh_columns[m] = column + $urandom_range(1, 6);
+          result.restricted = 1'b1;
+          result.limit_x     = REFRESH_LIMIT_W'(
+              (16 * (refresh_columns[m] - column) - 23 < SEARCH_RANGE_X) ?
+              16 * (refresh_columns[m] - column) - 23 : SEARCH_RANGE_X);
+          result.forced = ($urandom_range(0, 1) == 0);
+          result.early_skip = 1'b0;
+        end
         for (int part = 0; part < PARTITIONS; part++) begin
           result.vectors[part] = result.early_skip ? skip.skip_vector : random_vector(1'b1);
           result.sads[part]    = SAD_W'($urandom());
@@ -399,7 +419,7 @@ module pav_md_tb;
         type_costs[kind] = base + $urandom_range(0, 12000);
       end
       intra16_satd = (base + $urandom_range(0, 12000)) / 16;
-      intra4_cost = base + $urandom_range(0, 12000);
+      intra4_cost  = base + $urandom_range(0, 12000);
       case ($urandom_range(
           0, 8
       ))
@@ -419,6 +439,16 @@ module pav_md_tb;
       intra.chroma_cost  = COST_W'($urandom());
       for (int block = 0; block < BLOCKS_4X4; block++) begin
         intra.intra4_modes[block] = 4'($urandom_range(0, 8));
+      end
+
+      // Left of the refresh column the search keeps every vector at its limit
+      if (ime_results[n].restricted) begin
+        for (int part = 0; part < PARTITIONS; part++) begin
+          if (fractional_x[part] > 4 * (int'($signed(ime_results[n].limit_x)) + 1)) begin
+            fractional_x[part]  = 4 * (int'($signed(ime_results[n].limit_x)) + 1);
+            fme.vectors[part].x = MV_W'(fractional_x[part]);
+          end
+        end
       end
 
       // Or the results of the coded picture
@@ -457,21 +487,22 @@ module pav_md_tb;
       s2_out.intra[n%2]  = intra;
 
       md_model_decide(column, row, int'(p_picture), int'(ime_results[n].early_skip),
-                      int'(ime_results[n].qp), fractional_x, fractional_y, type_costs, intra16_satd,
-                      intra4_cost, expected_type, quadrant_x, quadrant_y, mvd_x, mvd_y, predictor_x, predictor_y,
+                      int'(ime_results[n].forced), refresh_columns[n], int'(ime_results[n].qp),
+                      fractional_x, fractional_y, type_costs, intra16_satd, intra4_cost,
+                      expected_type, quadrant_x, quadrant_y, mvd_x, mvd_y, predictor_x, predictor_y,
                       skip_x, skip_y);
 
       stage.start = 1'b1;
       stage.mb    = position(n);
       stage.slot  = n[0];
       @(negedge clk);
-      stage.start = 1'b0;
+      stage.start                   = 1'b0;
 
       // S1 of n + 2 may overwrite the entry once S3 has started
       ime_out.entry[n%2].early_skip = !ime_results[n].early_skip;
       ime_out.entry[n%2].qp         = ime_results[n].qp ^ QP_W'(1);
 
-      waited = 0;
+      waited                        = 0;
       while (!decision.valid && waited < WAIT_LIMIT) begin
         @(negedge clk);
         waited++;
@@ -500,6 +531,10 @@ module pav_md_tb;
 
       // First decision
       seen = decision.decision;
+      if (refresh_columns[n] >= 0 && ime_results[n].forced) begin
+        if (expected_type == int'(MB_I_16X16)) refresh_fallbacks++;
+        if (expected_type == int'(MB_P_SKIP)) refresh_skips++;
+      end
       if (int'(seen.mb_type) != expected_type) begin
         fail($sformatf("macroblock %0d type %0d, expected %0d", n, int'(seen.mb_type), expected_type
              ));
@@ -623,9 +658,10 @@ module pav_md_tb;
             if (sad_luma < 0) sad_luma = 0;
             if (sad_cb < 0) sad_cb = 0;
             if (sad_cr < 0) sad_cr = 0;
-            sad_pass = (sad_luma < int'(frame.cfg.coding.skip_threshold)) &&
-                (sad_cb < int'(frame.cfg.coding.skip_threshold_chroma)) &&
-                (sad_cr < int'(frame.cfg.coding.skip_threshold_chroma));
+            sad_pass = ime_results[n].forced ||
+                ((sad_luma < int'(frame.cfg.coding.skip_threshold)) &&
+                 (sad_cb < int'(frame.cfg.coding.skip_threshold_chroma)) &&
+                 (sad_cr < int'(frame.cfg.coding.skip_threshold_chroma)));
             decision.skip_sad_luma = SAD_W'(sad_luma);
             decision.skip_sad_cb = SAD_W'(sad_cb);
             decision.skip_sad_cr = SAD_W'(sad_cr);
@@ -692,8 +728,8 @@ module pav_md_tb;
     expected         = seen;
     expected.mb_type = mb_type_e'(settled_type);
     if (settled_type == int'(MB_I_PCM)) begin
-      expected.vectors   = '0;
-      expected.intra     = 1'b1;
+      expected.vectors = '0;
+      expected.intra   = 1'b1;
     end
     if (decision.redecision != expected) begin
       fail($sformatf(
@@ -837,7 +873,7 @@ module pav_md_tb;
     ime_out.entry[0]   = ime_results[0];
     s2_out.fme[0]      = fme;
     s2_out.intra[0]    = intra;
-    md_model_decide(0, 0, 1, 0, 28, fractional_x, fractional_y, type_costs, intra16_satd,
+    md_model_decide(0, 0, 1, 0, 0, -1, 28, fractional_x, fractional_y, type_costs, intra16_satd,
                     intra4_cost, expected, quadrant_x, quadrant_y, mvd_x, mvd_y, predictor_x,
                     predictor_y, skip_x, skip_y);
 
@@ -897,8 +933,12 @@ module pav_md_tb;
     if (waited >= WAIT_LIMIT) begin
       fail($sformatf("no decision after an abort %0d cycles into the costs", delay));
     end else if (int'(decision.decision.mb_type) != expected) begin
-      fail($sformatf("abort %0d cycles into the costs: next type %0d, expected %0d", delay,
-                     int'(decision.decision.mb_type), expected));
+      fail($sformatf(
+           "abort %0d cycles into the costs: next type %0d, expected %0d",
+           delay,
+           int'(decision.decision.mb_type),
+           expected
+           ));
     end
 
     // Leave the unit idle for the next case
@@ -917,6 +957,9 @@ module pav_md_tb;
     rst_n                   = 1'b0;
     cycle                   = 0;
     errors                  = 0;
+    refresh_mode            = 1'b0;
+    refresh_fallbacks       = 0;
+    refresh_skips           = 0;
     frame.cfg               = '0;
     frame.frame_start       = 1'b0;
     frame.frame_active      = 1'b0;
@@ -956,6 +999,27 @@ module pav_md_tb;
           -1;
       run_frame($urandom_range(1, 1000), $urandom_range(20, 300), $urandom_range(200, 3200));
     end
+
+    // Column refresh, with macroblocks forced by rate control
+    refresh_mode = 1'b1;
+    for (int picture = 0; picture < REFRESH_FRAMES; picture++) begin
+      width_mbs  = $urandom_range(2, MAX_MBS_X);
+      height_mbs = $urandom_range(1, MAX_MBS_Y);
+      mb_count   = width_mbs * height_mbs;
+      p_picture  = 1'b1;
+      abort_mb   = -1;
+      run_frame($urandom_range(1, 1000), $urandom_range(20, 300), $urandom_range(200, 3200));
+    end
+    refresh_mode = 1'b0;
+    if (refresh_fallbacks == 0 || refresh_skips == 0) begin
+      fail($sformatf(
+           "column refresh: %0d forced intra fallbacks and %0d forced skips, both needed",
+           refresh_fallbacks,
+           refresh_skips
+           ));
+    end
+    $display("column refresh: %0d forced intra fallbacks, %0d forced skips", refresh_fallbacks,
+             refresh_skips);
 
     // Pictures coded by the model
     picture_mode = 1'b1;

@@ -73,6 +73,7 @@ module pav_intra
   logic                  avail_top;
   logic                  avail_left;
   logic                  avail_top_right;
+  logic                  top_right_unrefreshed;
   logic [      QP_W-1:0] mb_qp;
   logic                  early_skip;
   logic                  left_held;
@@ -378,6 +379,7 @@ module pav_intra
       .avail_top      (avail_top),
       .avail_left     (avail_left),
       .avail_top_right(avail_top_right),
+      .unrefreshed    (top_right_unrefreshed),
       .top_luma       (top_luma),
       .top_right_luma (top_right_luma),
       .top_left_luma  (top_left_luma),
@@ -474,6 +476,7 @@ module pav_intra
       avail_top         <= 1'b0;
       avail_left        <= 1'b0;
       avail_top_right   <= 1'b0;
+      top_right_unrefreshed <= 1'b0;
       mb_qp             <= '0;
     end else begin
       done_pulse   <= 1'b0;
@@ -528,6 +531,9 @@ module pav_intra
               avail_top       <= (stage.mb.y != '0);
               avail_left      <= (stage.mb.x != '0);
               avail_top_right <= (stage.mb.y != '0) && !stage.mb.last_in_row;
+              top_right_unrefreshed <= (frame.cfg.frame_type == FRAME_P) &&
+                  ime_out.entry[stage.slot].force_intra && (stage.mb.y != '0) &&
+                  !stage.mb.last_in_row;
               mb_qp           <= ime_out.entry[stage.slot].qp;
               issue_active    <= 1'b1;
               issue_left      <= (stage.mb.x != '0) && !left_held;

@@ -16,6 +16,7 @@ module pav_intra4
     input  logic                                        avail_top,
     input  logic                                        avail_left,
     input  logic                                        avail_top_right,
+    input  logic                                        unrefreshed,
     input  logic        [    MB_SIZE-1:0][SAMPLE_W-1:0] top_luma,
     input  logic        [            3:0][SAMPLE_W-1:0] top_right_luma,
     input  logic        [   SAMPLE_W-1:0]               top_left_luma,
@@ -206,6 +207,7 @@ module pav_intra4
   filter2_t                      filter2;
   logic           [SAMPLE_W-1:0] dc;
   logic                          usable_top;
+  logic                          usable_diagonal;
   logic                          usable_left;
   logic                          usable_all;
   logic           [ MODE4_W-1:0] predicted;
@@ -218,6 +220,9 @@ module pav_intra4
       filter2      <= filter2_now;
       dc           <= dc_now;
       usable_top   <= block_top;
+      // Block 5 of a refresh-column macroblock keeps off the unrefreshed
+      // macroblock above and to the right
+      usable_diagonal <= block_top && !(unrefreshed && (block_y == '0) && (block_x == 2'd3));
       usable_left  <= block_left;
       usable_all   <= block_top && block_left && block_top_left;
       predicted    <= predicted_now;
@@ -244,7 +249,8 @@ module pav_intra4
   // horizontal and horizontal up the left ones, the other three all three
   always_comb begin
     case (issue_mode)
-      4'd0, 4'd3, 4'd7: issue_usable = usable_top;
+      4'd0:             issue_usable = usable_top;
+      4'd3, 4'd7:       issue_usable = usable_diagonal;
       4'd1, 4'd8:       issue_usable = usable_left;
       4'd2:             issue_usable = 1'b1;
       default:          issue_usable = usable_all;

@@ -152,12 +152,19 @@ module pav_md
   // verilator lint_on UNUSEDSIGNAL
   logic report_window;
 
+  // Quarter-sample limit 4 (16 (c - x) - 22) of the column refresh
+  function automatic mv_component_t vector_limit(input logic [REFRESH_LIMIT_W-1:0] limit_x);
+    return MV_W'(4 * (int'($signed(limit_x)) + 1));
+  endfunction
+
   // The S1 entry of the macroblock is read once, at stage start, because S1
   // of the macroblock two ahead writes the same entry once S3 has started
   logic            entry_early_skip;
   logic            entry_force_intra;
   logic            entry_forced;
   logic [QP_W-1:0] entry_qp;
+  logic            entry_restricted;
+  mv_component_t   entry_vector_limit;
 
   always_ff @(posedge clk_unit) begin
     if (stage.start) begin
@@ -165,6 +172,8 @@ module pav_md
       entry_force_intra <= ime_out.entry[stage.slot].force_intra;
       entry_forced      <= ime_out.entry[stage.slot].forced;
       entry_qp          <= ime_out.entry[stage.slot].qp;
+      entry_restricted  <= ime_out.entry[stage.slot].restricted;
+      entry_vector_limit <= vector_limit(ime_out.entry[stage.slot].limit_x);
     end
   end
 
@@ -187,6 +196,8 @@ module pav_md
       .early_skip           (entry_early_skip),
       .force_intra          (entry_force_intra),
       .forced               (entry_forced),
+      .restricted           (entry_restricted),
+      .vector_limit         (entry_vector_limit),
       .qp                   (entry_qp),
       .fme_entry            (s2_out.fme[slot]),
       .intra16_mode         (s2_out.intra[slot].intra16_mode),

@@ -32,7 +32,9 @@ module pav_md_chk
     input mb_type_e            redecision_type,
     input logic                nbr_resp,
     input logic         [ 2:0] read_mask,
-    input logic         [ 2:0] read_available
+    input logic         [ 2:0] read_available,
+    input logic                restricted,
+    input mv_component_t       vector_limit
 );
 
   localparam int LIMIT_X = 4 * SEARCH_RANGE_X;
@@ -162,6 +164,19 @@ module pav_md_chk
   a_top_written :
   assert property (nbr_resp |-> (read_mask & ~read_available) == '0);
 
+  // ---------------------------------------------------------------------------
+  // Column refresh: no vector left of the refresh column passes its limit
+  // ---------------------------------------------------------------------------
+  function automatic logic within_refresh(input mb_decision_t entry);
+    for (int quadrant = 0; quadrant < 4; quadrant++) begin
+      if (entry.vectors[quadrant].x > vector_limit) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_refresh_limit :
+  assert property (valid && restricted && !decision.intra |-> within_refresh(decision));
+
 endmodule
 
 bind pav_md pav_md_chk #(
@@ -190,5 +205,7 @@ bind pav_md pav_md_chk #(
     .redecision_type    (decision.redecision.mb_type),
     .nbr_resp           (skip_nbr_resp || decide_nbr_resp),
     .read_mask          (read_mask),
-    .read_available     ({top_right.available, top.available, top_left.available})
+    .read_available     ({top_right.available, top.available, top_left.available}),
+    .restricted         (entry_restricted),
+    .vector_limit       (entry_vector_limit)
 );

@@ -46,6 +46,8 @@ module pav_md_decide
     input  logic                       early_skip,
     input  logic                       force_intra,  // refresh column of rate control
     input  logic                       forced,       // frame bit limit: P_Skip in a P picture
+    input  logic                       restricted,   // left of the refresh column
+    input  mv_component_t              vector_limit,
     input  logic          [  QP_W-1:0] qp,
     input  fme_result_t                fme_entry,
     input  intra16_mode_e              intra16_mode,
@@ -208,6 +210,12 @@ module pav_md_decide
 
   assign skip_vector = skip_zero ? '0 : square_predictor;
 
+  // A forced macroblock left of the refresh column whose skip vector reads
+  // unrefreshed samples falls back to forced intra
+  logic skip_over_limit;
+
+  assign skip_over_limit = restricted && (skip_vector.x > vector_limit);
+
   // ---------------------------------------------------------------------------
   // Type and partition vectors
   // ---------------------------------------------------------------------------
@@ -222,7 +230,7 @@ module pav_md_decide
       part_count <= '0;
     end else if (state == S_CHOOSE) begin
       part_vectors <= '0;
-      if (!p_picture || force_intra) begin
+      if (!p_picture || force_intra || (forced && skip_over_limit)) begin
         mb_type    <= (intra4_wins && !forced) ? MB_I_4X4 : MB_I_16X16;
         part_count <= '0;
       end else if (early_skip || forced) begin

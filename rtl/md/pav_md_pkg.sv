@@ -18,6 +18,8 @@ package pav_md_pkg;
   localparam int PART_COUNT_W = 3;
   localparam int VERTICAL_RANGE = 32;
 
+  typedef logic signed [MV_W-1:0] mv_component_t;
+
   // ---------------------------------------------------------------------------
   // Neighbour line buffer entry, per macroblock column
   // ---------------------------------------------------------------------------
