@@ -147,8 +147,8 @@ module pav_ime_tb
   motion_nbr_t test_top;
   motion_nbr_t test_corner;
   mv_t         seen_left_estimate;
-  logic seen_skip_request;
-  int failures;
+  logic        seen_skip_request;
+  int          failures;
 
   // Top neighbour as mode decision returns it, vector zero unless inter
   function automatic motion_nbr_t random_neighbour();

@@ -8,40 +8,43 @@ module pav_ime_chk
 #(
     parameter int SEARCH_RANGE_X = 64
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             start,
-    input logic                             idle,
-    input logic                             done,
-    input logic                             abort,
-    input logic                             requests_stop,
-    input logic                             win_req_valid,
-    input logic                             win_req_ready,
-    input logic signed [   WIN_COORD_W-1:0] win_req_x,
-    input logic signed [   WIN_COORD_W-1:0] win_req_y,
-    input logic                             win_resp_valid,
-    input logic        [               5:0] window_outstanding,
-    input logic                             src_req_valid,
-    input logic                             src_req_ready,
-    input logic        [MB_ROW_INDEX_W-1:0] src_req_row,
-    input logic                             src_resp_valid,
-    input logic        [               5:0] source_outstanding,
-    input logic                             dec_req_valid,
-    input logic                             dec_req_ready,
-    input logic signed [   WIN_COORD_W-1:0] dec_req_x,
-    input logic signed [   WIN_COORD_W-1:0] dec_req_y,
-    input logic                             dec_resp_valid,
-    input logic        [               5:0] coarse_outstanding,
-    input logic                             coarse_stop,
-    input logic                             fifo_push,
-    input logic                             fifo_pop,
-    input logic                             fifo_full,
-    input logic                             drain_start,
-    input logic                             select_busy,
-    input mv_t         [    PARTITIONS-1:0] vectors0,
-    input mv_t         [    PARTITIONS-1:0] vectors1,
-    input logic                             result_valid,
-    input ime_result_t                      result
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              start,
+    input logic                              idle,
+    input logic                              done,
+    input logic                              abort,
+    input logic                              requests_stop,
+    input logic                              win_req_valid,
+    input logic                              win_req_ready,
+    input logic signed [    WIN_COORD_W-1:0] win_req_x,
+    input logic signed [    WIN_COORD_W-1:0] win_req_y,
+    input logic                              win_resp_valid,
+    input logic        [                5:0] window_outstanding,
+    input logic                              src_req_valid,
+    input logic                              src_req_ready,
+    input logic        [ MB_ROW_INDEX_W-1:0] src_req_row,
+    input logic                              src_resp_valid,
+    input logic        [                5:0] source_outstanding,
+    input logic                              dec_req_valid,
+    input logic                              dec_req_ready,
+    input logic signed [    WIN_COORD_W-1:0] dec_req_x,
+    input logic signed [    WIN_COORD_W-1:0] dec_req_y,
+    input logic                              dec_resp_valid,
+    input logic        [                5:0] coarse_outstanding,
+    input logic                              coarse_stop,
+    input logic                              fifo_push,
+    input logic                              fifo_pop,
+    input logic                              fifo_full,
+    input logic                              drain_start,
+    input logic                              select_busy,
+    input mv_t         [     PARTITIONS-1:0] vectors0,
+    input mv_t         [     PARTITIONS-1:0] vectors1,
+    input logic                              result_valid,
+    input logic                              result_restricted,
+    input logic                              result_early_skip,
+    input logic        [REFRESH_LIMIT_W-1:0] result_limit_x,
+    input mv_t         [     PARTITIONS-1:0] result_vectors
 );
 
   localparam int LIMIT_X = 4 * SEARCH_RANGE_X;
@@ -58,11 +61,10 @@ module pav_ime_chk
   endfunction
 
   // Every vector of a macroblock left of the refresh column meets its limit
-  function automatic logic within_refresh(input ime_result_t entry);
-    if (!entry.restricted) return 1'b1;
-    if (entry.early_skip) return 1'b0;
+  function automatic logic within_refresh(input logic [REFRESH_LIMIT_W-1:0] limit_x,
+                                          input mv_t [PARTITIONS-1:0] vectors);
     for (int part = 0; part < PARTITIONS; part++) begin
-      if (int'(entry.vectors[part].x) > 4 * int'($signed(entry.limit_x))) return 1'b0;
+      if (int'(vectors[part].x) > 4 * int'($signed(limit_x))) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -137,7 +139,9 @@ module pav_ime_chk
   a_range1 :
   assert property (done |-> in_range(vectors1));
   a_refresh_limit :
-  assert property (result_valid |-> within_refresh(result));
+  assert property (result_valid && result_restricted |-> !result_early_skip && within_refresh(
+      result_limit_x, result_vectors
+  ));
 
 endmodule
 
@@ -177,5 +181,8 @@ bind pav_ime pav_ime_chk #(
     .vectors0          (out.entry[0].vectors),
     .vectors1          (out.entry[1].vectors),
     .result_valid      (state == S_OUTPUT),
-    .result            (result)
+    .result_restricted (result.restricted),
+    .result_early_skip (result.early_skip),
+    .result_limit_x    (result.limit_x),
+    .result_vectors    (result.vectors)
 );

@@ -167,15 +167,15 @@ module pav_md_chk
   // ---------------------------------------------------------------------------
   // Column refresh: no vector left of the refresh column passes its limit
   // ---------------------------------------------------------------------------
-  function automatic logic within_refresh(input mb_decision_t entry);
+  function automatic logic within_refresh(input mv_t [3:0] vectors);
     for (int quadrant = 0; quadrant < 4; quadrant++) begin
-      if (entry.vectors[quadrant].x > vector_limit) return 1'b0;
+      if (vectors[quadrant].x > vector_limit) return 1'b0;
     end
     return 1'b1;
   endfunction
 
   a_refresh_limit :
-  assert property (valid && restricted && !decision.intra |-> within_refresh(decision));
+  assert property (valid && restricted && !decision.intra |-> within_refresh(decision.vectors));
 
 endmodule
 
