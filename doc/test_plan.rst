@@ -39,7 +39,10 @@ test-axi       16 outstanding reads out of order, back-pressure, merge
 test-wcache    fill across row ends, clamping at all picture edges, stalls on
                unfilled slots, source fetch of odd sizes, both ranges
 test-ime       partition SADs, early skip, early exit, ties, range limits,
-               stalled ports
+               stalled ports; macroblocks left of a refresh column at 1, 3
+               and 7 (no early skip, candidates past the limit left out of
+               the coarse search and the refinement) against the model's
+               search
 test-fme       every candidate cost of every partition against the testbench's
                own bilinear SATD, final vectors and costs against the model,
                S2 predictor from the top neighbours, candidates out of range,
@@ -51,10 +54,13 @@ test-intra     16x16, chroma and 4x4 modes at every picture edge, all nine 4x4
                QP 0 to 51 under CAVLC and CABAC, top-row modes of I_NxN and
                other macroblocks, chroma rows after the last 4x4 block, reset
                between pictures, the stage budget at 1 to 2 cycles of port
-               latency
+               latency, block 5 of refresh-column macroblocks without modes 3
+               and 7 on diagonal stripes
 test-md        decisions with I_NxN against I_16x16 and the inter types in I and
                P pictures, ties, intra 4x4 modes in the decision, skip service,
-               skip and I_PCM re-decision, both ranges
+               skip and I_PCM re-decision, both ranges; macroblocks forced by
+               rate control left of a refresh column, coded as P_Skip or, with
+               the skip vector past the limit, as intra 16x16
 test-mc        every quarter and eighth position, far-off vectors, both ranges
 test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
                level clip, CAVLC length against the model kernels with
@@ -649,11 +655,13 @@ following:
   ``(j - 1) mod W`` is intra in every row, where ``j`` counts the P pictures
   since the last IDR picture in the stream. In every W consecutive refreshing
   P pictures every column is wholly intra at least once.
-* Recovery. The stream is decoded from a chosen P picture on, with the
+* Recovery. The stream is decoded from each chosen P picture on, with the
   parameter sets of its IDR picture and nothing else before it (``ffmpeg -ec
-  0 -flags2 +showall``). Every picture from one refresh period (W P pictures)
-  after the start must equal the reconstruction. Messages of the decoder
-  about missing references are expected and kept in the log.
+  0 -flags2 +showall``). Every picture from the end of the first complete
+  refresh sweep (refresh columns 0 to W - 1) that begins at or after the
+  start must equal the reconstruction, and at least one picture must be
+  compared. Messages of the decoder about missing references are expected
+  and kept in the log.
 * Settings. Each picture has its job's size, is an IDR picture exactly when
   the size changes, and has its job's QP_I or QP_P as slice QP under fixed
   QP. The first picture of new rate settings has the slice QP with which
@@ -672,6 +680,7 @@ rc_static_after_pan_320x240      NumPy cut at 20, seeds 43 and 47  60     (2.1, 
 rc_detail_after_static_320x240   NumPy cut at 40, seeds 53 and 59  60     static, then (3.3, -2.7),
                                                                           0.6 degree, noise 6
 rc_pan_128x96                    NumPy camera, seed 61             24     (0.75, 0.5), noise 1
+rc_pan_176x96                    NumPy camera, seed 71             30     (2.5, -0.5), noise 1
 rc_pan_96x64                     NumPy camera, seed 67             6      (-1.5, 0.25), noise 1
 ================================ ================================= ====== ====================================
 
@@ -697,7 +706,14 @@ rc_vbr_peak_320x240                  rc_long   rc_detail_after_static_320x240, V
 rc_vbr_peak_128x96                   rc        rc_pan_128x96, VBR at a peak of 40 kbit/s, CPB 60     CPB
                                                kbit, well under what the scene needs
 rc_refresh_128x96                    rc        rc_pan_128x96 at fixed QP with REFRESH_ENABLE         refresh
-rc_refresh_recovery_128x96           rc        as rc_refresh_128x96, decoded from P picture 5        recovery
+rc_refresh_recovery_128x96           rc        as rc_refresh_128x96, decoded from P pictures 1, 5,   recovery
+                                               8 and 9
+rc_refresh_recovery_cabac_128x96     rc        as rc_refresh_128x96 under CABAC, decoded from P      recovery
+                                               pictures 3 and 8
+rc_refresh_recovery_176x96           rc        rc_pan_176x96 at fixed QP with REFRESH_ENABLE,        refresh,
+                                               decoded from P pictures 2 and 12                      recovery
+rc_refresh_recovery_cabac_176x96     rc        as rc_refresh_recovery_176x96 under CABAC, decoded    recovery
+                                               from P pictures 1 and 7
 rc_reconfig_queued                   rc        rc_pan_128x96 and then rc_pan_96x64, four jobs        settings,
                                                queued ahead: QP_P 30 and 34, CBR at 150 kbit/s with  refresh, CPB
                                                QP_P 24, VBR at 150 kbit/s with QP_P 32 and refresh
