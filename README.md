@@ -224,7 +224,7 @@ per unit in `tools/README.rst`.
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 19 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, and the transform with intra 4x4, the CABAC bound and the luma DC change) and 0.04 ns (integer search), 0.10 ns for the intra search after intra 4x4, 0.24 ns for the entropy coder with both CABAC modules, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.006 ns (intra search after the column refresh rule), 0.01 ns (the transform with intra 4x4, the CABAC bound and the luma DC change) and 0.03 ns (integer search and mode decision after the column refresh changes), 0.24 ns for the entropy coder with both CABAC modules, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
 | Line and branch coverage of `rtl/` | 90% | 98.7% of lines, 97.8% of branches, 40 cover points hit, on the tree before intra 4x4, rate control and the CABAC integration were merged; the run on the final tree stopped at a failure (known issues) | `make coverage` |
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -3.12% worst (CAVLC), -3.12% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
@@ -264,13 +264,17 @@ Each line gives an open point and its reason.
    `make test-top-streams`), so CABAC IDR pictures are larger than CAVLC
    ones at mid QP. The bound is what the specification prescribes, and a
    tighter one needs the context states, which the transform does not have.
-4. Column refresh does not let a decoder that starts at a P picture recover
-   within one refresh period (`rc_refresh_recovery_128x96`, listed as a
-   known failure of the model as well). The intra macroblocks of the
-   refresh column are predicted from the column to their left, which the
-   decoder has not refreshed yet, and inter prediction and deblocking carry
-   unrefreshed samples back into refreshed columns. The encoder
-   specification (section 9.6) sets no rule against either path.
+4. A decoder that starts at a P picture recovers from the end of the first
+   complete refresh sweep (refresh columns 0 to W - 1) that begins at or
+   after its start picture, so up to 2W - 1 P pictures after the start, not
+   within one refresh period (`doc/encoder.rst` section 9.6). The recovery
+   cases of section 3.7 of `doc/test_plan.rst` start in mid-sweep and at
+   sweep starts, at 8 and 11 columns, under CAVLC and CABAC, and pass on the
+   model and the design. The fallback of a forced macroblock left of the
+   refresh column (forced intra when its skip vector passes the limit) is
+   built in mode decision but checked by `make test-md` alone, because rate
+   control forces no macroblock yet (issue 1). The rate budget of the model
+   in this tree still reserves 8 bits, not 96, for such a macroblock.
 5. The clock enable of the transform misses the 20% target on the static
    scene: 46.5% of cycles (`make test-top-measure`, listed in
    `dv/top/known_failures.tsv` as `measure_static_enables`), while the
@@ -307,9 +311,9 @@ Each line gives an open point and its reason.
 10. An aborted frame is counted by rate control when the abort comes after
     the frame's access unit size has reached it, and the model is not run on
     such a case. No top-level case aborts a CBR or VBR frame.
-11. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
-    transform (whose latest path runs through the CABAC length report),
-    0.04 ns for the integer search. `make synth` as a whole has not been
+11. The setup margins at 96 MHz are small: 0.006 ns for the intra search,
+    0.01 ns for the transform (whose latest path runs through the CABAC
+    length report), 0.03 ns for the integer search and mode decision. `make synth` as a whole has not been
     repeated on the merged tree; each unit was synthesized on its own after
     its last change (`tools/README.rst`).
 12. The synthesis warning check of `make synth` waives a read past the end
@@ -325,7 +329,8 @@ Each line gives an open point and its reason.
     writes zero vectors with the largest cost into its entry. Mode decision
     chooses intra 16x16 for it by its forced-intra input. The refresh column
     runs at the top level in VBR (`make test-top-rate`) and at fixed QP
-    (`rc_refresh_128x96` of `make test-top-streams`).
+    (`rc_refresh_128x96` and the recovery cases of the group `rc` of
+    `make test-top-streams`).
 15. Source fidelity is checked on the design's reconstruction only in
     pictures where no edge is filtered, because the strong filter can move a
     sample by more than the quantization bounds. The model's pictures before
