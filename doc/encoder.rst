@@ -1325,9 +1325,9 @@ restricted. The rules that keep the restriction are these:
 
 * S1 leaves out every integer candidate with ``vx > 16 * (c - x) - 23``
   (sections 4.5 to 4.7), and never marks a restricted macroblock early-skip
-  (section 4.3). The full form of the fractional search moves at most three
-  quarter samples from the integer vector, so every vector of section 5.5
-  meets ``Lx``.
+  (section 4.3). The first form of the fractional search keeps the integer
+  vector and the full form moves at most three quarter samples from it, so
+  every vector of section 5.5 meets ``Lx``.
 * A restricted macroblock decided as P_L0_16x16 at the exact skip vector
   becomes P_Skip by section 7.4 only, and that vector is a searched one.
 * A restricted macroblock that rate control forces (section 9.5) is coded as
