@@ -29,7 +29,9 @@ module pav_intra4_chk
     input logic                     block_top_right,
     input logic                     block_top_left,
     input logic                     avail_top,
-    input logic                     avail_top_right
+    input logic                     avail_top_right,
+    input logic                     usable_diagonal,
+    input logic                     unrefreshed
 );
 
   default clocking cb @(posedge clk);
@@ -66,6 +68,14 @@ module pav_intra4_chk
   a_predicted :
   assert property (quant_step |-> predicted < MODE4_W'(MODES4));
 
+  // Block 5 of a refresh-column macroblock never reads the unrefreshed
+  // macroblock above and to the right
+  a_chosen_diagonal :
+  assert property (quant_step && (best_mode == 4'd3 || best_mode == 4'd7) |-> usable_diagonal);
+  a_refresh_block5 :
+  assert property (quant_step && unrefreshed && block == 4'd5 |->
+                   best_mode != 4'd3 && best_mode != 4'd7);
+
   // ---------------------------------------------------------------------------
   // Cover points: modes, predMode cases, availability cases
   // ---------------------------------------------------------------------------
@@ -96,6 +106,8 @@ module pav_intra4_chk
   cover property (edge_step && block == 4'd5 && avail_top && !avail_top_right);
   c_top_right_next :
   cover property (edge_step && block == 4'd5 && block_top_right);
+  c_top_right_unrefreshed :
+  cover property (edge_step && block == 4'd5 && block_top_right && unrefreshed);
 
 endmodule
 
@@ -123,5 +135,7 @@ bind pav_intra4 pav_intra4_chk u_pav_intra4_chk (
     .block_top_right(block_top_right),
     .block_top_left (block_top_left),
     .avail_top      (avail_top),
-    .avail_top_right(avail_top_right)
+    .avail_top_right(avail_top_right),
+    .usable_diagonal(usable_diagonal),
+    .unrefreshed    (unrefreshed)
 );
