@@ -874,8 +874,9 @@ Checker              Cover points
                      mode
 ``pav_intra4_chk``   each chosen 4x4 mode, chosen mode equal to, below and
                      above its predicted mode, a block with no neighbours, with
-                     the top only, with the left only, with all four, and with
-                     the top but no top-right samples
+                     the top only, with the left only, with all four, with
+                     the top but no top-right samples, and block 5 of a
+                     refresh-column macroblock below an unrefreshed one
 ``pav_ec_cabac_chk`` outstanding run over 64 bits, carry, run cut into
                      several pieces, command queue full, partial chunk
 ==================== =========================================================
