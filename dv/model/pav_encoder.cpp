@@ -758,6 +758,15 @@ void FrameCoder::code_macroblock(int mb_x, int mb_y, BitWriter &slice) {
   records.push_back(record);
   bits_after_[index] = cabac ? cabac_->shifts() + pcm_bits_
                              : int64_t(slice.bit_count() - slice_data_start_);
+
+  // a forced macroblock stays within its reserve
+  if (record.forced) {
+    const int64_t before = index > 0 ? bits_after_[index - 1] : 0;
+    const int64_t used   = bits_after_[index] - before;
+    if (used > forced_reserve(index))
+      throw std::logic_error("forced macroblock " + std::to_string(index) + " counts " + std::to_string(used) +
+                             " bits, above its reserve of " + std::to_string(forced_reserve(index)));
+  }
 }
 
 // -----------------------------------------------------------------------------
@@ -791,16 +800,23 @@ bool FrameCoder::rate_control(int index) {
 
   // remaining budget, doubled so that the factor 3/2 stays exact
   int64_t reserve = 0;
-  for (int64_t k = index; k < count; k++) {
-    const bool must_be_intra = type_ != FrameType::P || int(k % width_mbs_) == refresh_column_;
-    reserve += must_be_intra ? 96 : 8;
-  }
+  for (int64_t k = index; k < count; k++) reserve += forced_reserve(k);
   reserve += int64_t(std::min(index, delay - 1)) * rate_.rmax;
   const int64_t remaining2 =
       2 * rate_.hard_limit - frame_rate * (2 * rate_.header_bits + 2 * spent + 3 * reserve);
   if (remaining2 < 3 * frame_rate * rate_.rmax) return true;
   if (remaining2 < 3 * frame_rate * delay * rate_.rmax) current_qp_ = 51;
   return false;
+}
+
+// Reserve a(k) of a forced macroblock. Columns up to the refresh column can
+// be coded intra when forced, and a forced P_Skip that ends a CABAC slice
+// counts its terminating flush.
+int64_t FrameCoder::forced_reserve(int64_t index) const {
+  const int  column = int(index % width_mbs_);
+  const bool intra  = type_ != FrameType::P || (refresh_column_ >= 0 && column <= refresh_column_);
+  const bool last   = index == int64_t(width_mbs_) * height_mbs_ - 1;
+  return (intra ? 96 : 8) + (last ? 8 : 0);
 }
 
 void FrameCoder::code_slice(BitWriter &slice) {

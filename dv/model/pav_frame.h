@@ -165,6 +165,7 @@ class FrameCoder {
   // S3
   void      code_macroblock(int mb_x, int mb_y, BitWriter &slice);
   bool      rate_control(int index);
+  int64_t   forced_reserve(int64_t index) const;
   Neighbour neighbour_at(int mb_x, int mb_y, int x, int y, const Mv current[16],
                          const bool decoded[16]) const;
   void      set_inter_vectors(int mb_x, int mb_y, MbWork &work, const Mv *vectors);
