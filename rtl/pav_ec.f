@@ -11,6 +11,7 @@ rtl/ec/pav_ec_hdr.sv
 rtl/ec/pav_ec_walk.sv
 rtl/ec/pav_ec_emit.sv
 rtl/ec/pav_ec_pack.sv
+rtl/ec/pav_ec_hdr_bits.sv
 rtl/ec/pav_ec_epb.sv
 rtl/ec/pav_ec_bsw.sv
 rtl/ec/pav_ec_cabac_range_tab.sv

@@ -64,6 +64,7 @@ struct State {
   std::vector<int>     mb_bits;
   int                  zero_words = 0;
   int64_t              cabac_bins = 0;
+  int64_t              header_bits = 0;  // Hd of the encoder specification, section 9.5
   std::mt19937         rng;
 };
 
@@ -356,6 +357,12 @@ void write_slice(pav_model::BitWriter &bw) {
     bw.se(c.alpha);
     bw.se(c.beta);
   }
+  // Hd: the bytes so far, the start code and NAL header, the slice header bits
+  // and the prevention bytes of its whole bytes
+  pav_model::BitWriter whole_bytes;
+  for (size_t k = 0; k < bw.bit_count() / 8; k++) whole_bytes.u(8, bw.bytes()[k]);
+  const size_t escaped = pav_model::nal_wrap(3, 5, whole_bytes.bytes()).size() - 5 - bw.bit_count() / 8;
+  g.header_bits = int64_t(8 * g.expected.size() + 8 * 5 + bw.bit_count() + 8 * escaped);
   if (c.entropy != 0) {
     write_slice_cabac(bw, g.cabac_bins);
     return;
@@ -588,6 +595,7 @@ void ec_add_filler(int total) {
 
 int ec_expected_size() { return int(g.expected.size()); }
 int ec_zero_words() { return g.zero_words; }
+int ec_header_bits() { return int(g.header_bits); }
 int ec_expected_byte(int index) { return g.expected.at(size_t(index)); }
 int ec_expected_mb_bits(int mb) { return g.mb_bits.at(size_t(mb)); }
 

@@ -45,6 +45,7 @@ module pav_ec_tb;
   );
   import "DPI-C" function int ec_au_size();
   import "DPI-C" function int ec_zero_words();
+  import "DPI-C" function int ec_header_bits();
   import "DPI-C" function void ec_add_filler(int total);
   import "DPI-C" function int ec_expected_size();
   import "DPI-C" function int ec_expected_byte(int index);
@@ -520,6 +521,8 @@ module pav_ec_tb;
 
   int   mb_count;
   int   mb_bits_seen;
+  logic header_seen;
+  int   header_checks = 0;
   int   filler_total;
   logic cbr;
 
@@ -548,7 +551,20 @@ module pav_ec_tb;
         end
         mb_bits_seen++;
       end
+      if (rc_if.hdr_bits_valid) begin
+        if (header_seen) begin
+          error("second Hd in a frame");
+        end else if (int'(rc_if.hdr_bits) != ec_header_bits()) begin
+          error($sformatf("Hd %0d, expected %0d", rc_if.hdr_bits, ec_header_bits()));
+        end
+        header_seen = 1'b1;
+        header_checks++;
+      end
       if (rc_if.frame_bits_valid) begin
+        if (!header_seen) begin
+          error("no Hd before the frame size");
+        end
+        header_seen = 1'b0;
         if (int'(rc_if.frame_bits) != 8 * ec_au_size()) begin
           error($sformatf("frame bits %0d, expected %0d", rc_if.frame_bits, 8 * ec_au_size()));
         end
@@ -683,6 +699,7 @@ module pav_ec_tb;
     end
     mb_count                     = total;
     mb_bits_seen                 = 0;
+    header_seen                  = 1'b0;
     cbr                          = cbr_mode;
     filler_total                 = filler;
 
@@ -940,8 +957,10 @@ module pav_ec_tb;
              stall_cycles, enable_cycles, cycle, gated_in_frame);
     $display("%0d macroblocks, %0d cycles from start to done on average", stage_count,
              stage_cycles / longint'(stage_count));
+    if (header_checks == 0) error("no Hd checked");
     if (errors == 0) begin
-      $display("%0d frames, %0d bytes checked in %0d cycles", frames_done, bytes_checked, cycle);
+      $display("%0d frames, %0d bytes checked in %0d cycles, %0d Hd checked", frames_done,
+               bytes_checked, cycle, header_checks);
       $display("PASS %s", TEST_NAME);
       $finish;
     end else begin

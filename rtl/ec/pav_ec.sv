@@ -575,6 +575,17 @@ module pav_ec
       .busy         (pack_busy)
   );
 
+  pav_ec_hdr_bits u_hdr_bits (
+      .clk           (clk_gated),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .frame_start   (frame.frame_start),
+      .taken         (element_valid && element_ready),
+      .element       (element),
+      .hdr_bits_valid(rc.hdr_bits_valid),
+      .hdr_bits      (rc.hdr_bits)
+  );
+
   pav_ec_epb u_epb (
       .clk      (clk_gated),
       .rst_n    (rst_n),
@@ -676,7 +687,7 @@ module pav_ec
                 ((state == FRAME_MACROBLOCKS) && start_token) || cavlc_work || cabac_work ||
                 slice_coded || tail_active || tail_done || walk_busy || emit_busy || pack_busy ||
                 epb_busy || bsw_busy || start_headers || start_filler || rc.mb_bits_valid ||
-                rc.frame_bits_valid || frame_done;
+                rc.hdr_bits_valid || rc.frame_bits_valid || frame_done;
 
   assign clk_enable = work || frame.frame_start || frame.abort || stage.start ||
                       syntax.coef_valid || syntax.hdr_valid || ring.reset_pointer || wr.b_valid ||

@@ -14,6 +14,8 @@ interface pav_rc_if;
   logic                           frame_bits_valid;  // entropy coder, at frame end
   logic        [      BITS_W-1:0] frame_bits;
   logic        [    MB_INDEX_W:0] frame_skipped;  // P_Skip macroblocks of the frame
+  logic                           hdr_bits_valid;  // entropy coder, once the slice header is out
+  logic        [      BITS_W-1:0] hdr_bits;
   logic                           mb_bits_valid;  // entropy coder, per macroblock
   logic        [      BITS_W-1:0] mb_bits;
   logic                           mb_qp_req;  // S1, at macroblock start
@@ -34,6 +36,8 @@ interface pav_rc_if;
       input frame_bits_valid,
       input frame_bits,
       input frame_skipped,
+      input hdr_bits_valid,
+      input hdr_bits,
       input mb_bits_valid,
       input mb_bits,
       input mb_qp_req,
@@ -56,6 +60,8 @@ interface pav_rc_if;
       output frame_bits_valid,
       output frame_bits,
       output frame_skipped,
+      output hdr_bits_valid,
+      output hdr_bits,
       output mb_bits_valid,
       output mb_bits,
       input filler_valid,
