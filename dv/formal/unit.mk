@@ -37,7 +37,7 @@ prove-m37:
 	bash dv/formal/prove_m37.sh
 
 # Rate control sources of the partitioned proofs
-PROVE_RC_FILES := rtl/pav_pkg.sv rtl/rc/pav_rc_pkg.sv rtl/rc/pav_rc_mul.sv rtl/rc/pav_rc_div.sv \
+PROVE_RC_FILES := rtl/pav_pkg.sv rtl/rc/pav_rc_pkg.sv rtl/rc/pav_rc_mul.sv rtl/rc/pav_rc_div.sv rtl/rc/pav_rc_limit.sv \
                   rtl/lib/pav_fifo.sv
 PROVE_RAM_FILES := rtl/lib/pav_ram_sp.sv rtl/lib/pav_ram_sp_macro.sv \
                    rtl/lib/sram_models/pav_sram_1p_model.sv \

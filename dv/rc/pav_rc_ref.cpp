@@ -33,6 +33,9 @@ struct RateState {
   int     column       = -1;
   int     p_since_idr  = 0;
   int     pic_bound    = 2;
+  int64_t hard_limit   = 0;  // Hl
+  int64_t header_bits  = 0;  // Hd
+  int64_t rmax         = 3200;
 };
 
 RateState state;
@@ -97,7 +100,8 @@ extern "C" int pav_rc_ref_request(int idr, int mode, int frame_rate, int bound, 
       target = std::max(bitrate >> 2, std::min(2 * bitrate, bitrate - error));
       if (s.idr) target *= 4;
     }
-    s.target   = target;
+    s.target     = target;
+    s.hard_limit = f * cpb_size - s.level + bitrate;
     s.frame_qp = s.idr ? std::max(qp_min, std::min(qp_max, s.qp_p - 2 + idr_raise)) : s.qp_p;
   } else {
     s.frame_qp = s.idr ? qp_i : qp_p;
@@ -118,12 +122,29 @@ extern "C" void pav_rc_ref_begin(int width_mbs, int height_mbs, int refresh_enab
   s.column = (!s.idr && refresh_enable) ? (s.p_since_idr - 1) % width_mbs : -1;
 }
 
-// Macroblock QP of section 9.5 from S(n); returns qp | force_intra << 8
+// Hd of the picture and IPCM_LIMIT, ahead of its first macroblock
+extern "C" void pav_rc_ref_header(long long header_bits, int ipcm_limit) {
+  state.header_bits = header_bits;
+  state.rmax        = std::max(ipcm_limit, 3200);
+}
+
+// Reserve a(k) of a forced macroblock
+static int64_t forced_reserve(int64_t k) {
+  const RateState &s      = state;
+  const int        column = int(k % s.width_mbs);
+  const bool       intra  = s.idr || (s.column >= 0 && column <= s.column);
+  return (intra ? 96 : 8) + (k == s.count - 1 ? 8 : 0);
+}
+
+// Macroblock QP of section 9.5 from S(n); returns
+// qp | force_intra << 8 | forced << 9 | lifted << 10
 extern "C" int pav_rc_ref_mb(int index, long long spent_bits) {
   const int64_t spent = spent_bits;
   RateState &s     = state;
   const int  delay = 8;
   int        qp    = s.frame_qp;
+  bool       forced = false;
+  bool       lifted = false;
   if (rate_enabled()) {
     const int64_t tf    = s.target;
     int           delta = 0;
@@ -142,9 +163,22 @@ extern "C" int pav_rc_ref_mb(int index, long long spent_bits) {
     }
     delta = std::max(-s.pic_bound, std::min(s.pic_bound, delta));
     qp    = std::max(s.qp_min, std::min(s.qp_max, s.frame_qp + delta));
+
+    // remaining budget, doubled
+    int64_t reserve = 0;
+    for (int64_t k = index; k < s.count; k++) reserve += forced_reserve(k);
+    reserve += int64_t(std::min(index, delay - 1)) * s.rmax;
+    const int64_t f          = s.frame_rate;
+    const int64_t remaining2 = 2 * s.hard_limit - f * (2 * s.header_bits + 2 * spent + 3 * reserve);
+    if (remaining2 < 3 * f * s.rmax) {
+      forced = true;
+    } else if (remaining2 < 3 * f * delay * s.rmax) {
+      lifted = true;
+      qp     = 51;
+    }
   }
   const bool force_intra = s.column >= 0 && (index % s.width_mbs) == s.column;
-  return qp | (force_intra ? 1 << 8 : 0);
+  return qp | (force_intra ? 1 << 8 : 0) | (forced ? 1 << 9 : 0) | (lifted ? 1 << 10 : 0);
 }
 
 // Picture end with its size in bits; returns the filler in bytes

@@ -38,6 +38,10 @@ module pav_rc_tb
     input int height_mbs,
     input int refresh_enable
   );
+  import "DPI-C" function void pav_rc_ref_header(
+    input longint header_bits,
+    input int     ipcm_limit
+  );
   import "DPI-C" function int pav_rc_ref_mb(
     input int     index,
     input longint spent
@@ -85,6 +89,7 @@ module pav_rc_tb
   task automatic idle_inputs();
     rc.frame_qp_req     = 1'b0;
     rc.frame_bits_valid = 1'b0;
+    rc.hdr_bits_valid   = 1'b0;
     rc.mb_bits_valid    = 1'b0;
     rc.mb_qp_req        = 1'b0;
     frame.frame_start   = 1'b0;
@@ -125,6 +130,13 @@ module pav_rc_tb
   int          raised_mbs;
   int          lowered_mbs;
   int          forced_intra_mbs;
+  int          lifted_mbs;
+  int          forced_idr_mbs;
+  int          forced_p_mbs;
+  int          forced_refresh_mbs;
+  int          header_late;
+  int          refresh_mode;
+  bit          heavy;
 
   task automatic new_config(input bit first);
     int rate_kind;
@@ -141,6 +153,7 @@ module pav_rc_tb
     end
     if (coding.rc_cpb_size == 0) coding.rc_cpb_size = 1;
     coding.mb_qp_bound = 4'(pick(0, 6));
+    coding.ipcm_limit  = 16'(pick(0, 2) == 0 ? pick(3200, 9000) : pick(0, 3200));
     coding.qp_min      = 6'(pick(0, 30));
     coding.qp_max      = 6'(pick(int'(coding.qp_min), 51));
     coding.qp_i        = 6'(pick(0, 51));
@@ -161,9 +174,15 @@ module pav_rc_tb
     int     per_mb;
     int     count;
     int     skipped;
+    int     header_bits;
+    int     header_wait;
+    bit     expected_forced;
+    bit     expected_lifted;
+    longint request_cycle;
 
     // Frame QP
     coding.refresh_enable = 1'(pick(0, 2) != 0);
+    if (refresh_mode != 0) coding.refresh_enable = 1'(refresh_mode == 2);
     if (pick(0, 7) == 0) begin
       coding.qp_min = 6'(pick(0, 30));
       coding.qp_max = 6'(pick(int'(coding.qp_min), 51));
@@ -202,6 +221,20 @@ module pav_rc_tb
     @(negedge clk);
     frame.frame_start = 1'b0;
 
+    // Hd comes from the entropy coder at any time after frame start
+    header_bits = pick(0, 3) == 0 ? pick(1_000, 40_000) : pick(100, 1_200);
+    header_wait = pick(0, 3) == 0 ? pick(20, 120) : pick(0, 4);
+    pav_rc_ref_header(header_bits, int'(coding.ipcm_limit));
+    fork
+      begin
+        repeat (header_wait) @(negedge clk);
+        rc.hdr_bits_valid = 1'b1;
+        rc.hdr_bits       = BITS_W'(header_bits);
+        @(negedge clk);
+        rc.hdr_bits_valid = 1'b0;
+      end
+    join_none
+
     // Macroblocks with bits(k) pushed D behind, sometimes early
     count  = width_mbs * height_mbs;
     bits_after = new[count];
@@ -211,6 +244,7 @@ module pav_rc_tb
     if (frame_qp < 24) per_mb = per_mb * 2;
     if (frame_qp > 36) per_mb = per_mb / 2;
     if (idr) per_mb = per_mb * 3;
+    if (heavy) per_mb = per_mb * 4;
     // Scenes of large and small pictures drive the buffer to both ends
     per_mb = per_mb * scene / 4;
     if (per_mb > 4000) per_mb = 4000;
@@ -230,18 +264,30 @@ module pav_rc_tb
       rc.mb_qp_pos.y     = MB_Y_W'(n / width_mbs);
       rc.mb_qp_req       = 1'b1;
       expected_mb = pav_rc_ref_mb(n, n >= DELAY ? bits_after[n-DELAY] : 0);
+      expected_forced = 1'((expected_mb >> 9) & 1);
+      expected_lifted = 1'((expected_mb >> 10) & 1);
+      request_cycle = cycle;
       @(negedge clk);
       rc.mb_qp_req = 1'b0;
       `PAV_RC_WAIT(rc.mb_qp_valid, "macroblock QP")
       if (int'(rc.mb_qp) != (expected_mb & 255) ||
-          int'(rc.mb_force_intra) != ((expected_mb >> 8) & 1) || rc.mb_forced) begin
-        $display("ERROR macroblock %0d: QP %0d intra %0d forced %0d, expected QP %0d intra %0d",
+          int'(rc.mb_force_intra) != ((expected_mb >> 8) & 1) || rc.mb_forced != expected_forced) begin
+        $display("ERROR macroblock %0d: QP %0d intra %0d forced %0d, expected QP %0d intra %0d forced %0d",
                  n, rc.mb_qp, rc.mb_force_intra, rc.mb_forced, expected_mb & 255,
-                 (expected_mb >> 8) & 1);
+                 (expected_mb >> 8) & 1, expected_forced);
+        errors++;
+      end
+      if (n == 0 && coding.rc_mode != RC_FIXED_QP && cycle - request_cycle <= longint'(header_wait)) begin
+        $display("ERROR macroblock 0 answered before Hd");
         errors++;
       end
       checked_mbs++;
-      if (int'(rc.mb_qp) > int'(frame.cfg.frame_qp)) raised_mbs++;
+      if (expected_lifted) lifted_mbs++;
+      if (expected_forced && idr) forced_idr_mbs++;
+      if (expected_forced && !idr && !rc.mb_force_intra) forced_p_mbs++;
+      if (expected_forced && rc.mb_force_intra) forced_refresh_mbs++;
+      if (n == 0 && header_wait > 20) header_late++;
+      if (int'(rc.mb_qp) > int'(frame.cfg.frame_qp) && !expected_lifted) raised_mbs++;
       if (int'(rc.mb_qp) < int'(frame.cfg.frame_qp)) lowered_mbs++;
       if (rc.mb_force_intra) forced_intra_mbs++;
       spent += pick(0, 2 * per_mb + 1);
@@ -332,6 +378,13 @@ module pav_rc_tb
     raised_mbs       = 0;
     lowered_mbs      = 0;
     forced_intra_mbs = 0;
+    lifted_mbs       = 0;
+    forced_idr_mbs   = 0;
+    forced_p_mbs     = 0;
+    forced_refresh_mbs = 0;
+    header_late      = 0;
+    heavy            = 1'b0;
+    refresh_mode     = 0;
     rate_pictures    = 0;
     scene            = 4;
     cbr_pictures     = 0;
@@ -341,6 +394,7 @@ module pav_rc_tb
     rc.frame_bits    = '0;
     rc.frame_skipped = '0;
     rc.mb_bits       = '0;
+    rc.hdr_bits      = '0;
     rc.mb_qp_pos     = '0;
     frame.cfg        = '0;
     idle_inputs();
@@ -388,6 +442,30 @@ module pav_rc_tb
       run_picture(idr);
       idr = 1'b0;
     end
+    // Small CPBs near the frame bit limit, in VBR and CBR, with and without
+    // column refresh
+    heavy = 1'b1;
+    for (int setting = 0; setting < 4; setting++) begin
+      new_config(1'b1);
+      coding.rc_mode        = (setting < 2) ? RC_VBR : RC_CBR;
+      coding.rc_frame_rate  = 8'd5;
+      coding.rc_bitrate     = 32'd150_000;
+      coding.rc_cpb_size    = 32'(pick(40_000, 90_000));
+      coding.qp_min         = 6'd10;
+      coding.qp_max         = 6'd40;
+      coding.mb_qp_bound    = 4'd2;
+      coding.ipcm_limit     = 16'd3200;
+      width_mbs             = pick(5, 9);
+      height_mbs            = pick(3, 6);
+      idr                   = 1'b1;
+      for (int picture = 0; picture < 10; picture++) begin
+        scene = (picture % 5 == 4) ? 0 : 16;
+        refresh_mode = (setting % 2 == 1) ? 2 : 1;
+        run_picture(idr);
+        idr = (picture == 4);
+      end
+    end
+    heavy = 1'b0;
     $display("pav_rc_tb: reference capped the filler in %0d pictures, %0d with a full history",
              pav_rc_ref_capped(), pav_rc_ref_full());
     $display("pav_rc_tb: %0d pictures (%0d CBR or VBR, %0d CBR), %0d macroblocks, %0d with filler",
@@ -396,9 +474,12 @@ module pav_rc_tb
              lowered_mbs, forced_intra_mbs);
     $display("pav_rc_tb: %0d IDR raised, %0d filler capped, %0d window capped, %0d skip held",
              idr_raised, filler_capped, window_capped, skip_held);
+    $display("pav_rc_tb: %0d macroblocks lifted, forced %0d IDR, %0d P, %0d refresh; %0d late Hd",
+             lifted_mbs, forced_idr_mbs, forced_p_mbs, forced_refresh_mbs, header_late);
     if (errors == 0 && cbr_pictures > 0 && raised_mbs > 0 && lowered_mbs > 0 && filler_pictures > 0 &&
         forced_intra_mbs > 0 && idr_raised > 0 && filler_capped > 0 && window_capped > 0 &&
-        skip_held > 0) begin
+        skip_held > 0 && lifted_mbs > 0 && forced_idr_mbs > 0 && forced_p_mbs > 0 &&
+        forced_refresh_mbs > 0 && header_late > 0) begin
       $display("PASS pav_rc_tb");
     end else begin
       $display("FAIL pav_rc_tb: %0d errors", errors);

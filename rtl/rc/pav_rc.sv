@@ -23,7 +23,7 @@ module pav_rc
   // ---------------------------------------------------------------------------
 
   assign clock_enable = frame_busy || mb_busy || rc.frame_qp_req || frame.frame_start ||
-      frame.abort || rc.frame_bits_valid || rc.mb_bits_valid || rc.mb_qp_req;
+      frame.abort || rc.frame_bits_valid || rc.hdr_bits_valid || rc.mb_bits_valid || rc.mb_qp_req;
 
   pav_clk_gate u_clk_gate (
       .clk        (clk),
@@ -37,12 +37,13 @@ module pav_rc
   // Frame model
   // ---------------------------------------------------------------------------
 
-  logic                    rate_on;
-  logic [    TARGET_W-1:0] mb_target;
-  logic [   PRODUCT_W-1:0] target_total;
-  logic [RATE_TOTAL_W-1:0] rate_total;
-  logic                    prepared;
-  logic [  COUNT_MB_W-1:0] mb_count;
+  logic                           rate_on;
+  logic        [    TARGET_W-1:0] mb_target;
+  logic        [   PRODUCT_W-1:0] target_total;
+  logic        [RATE_TOTAL_W-1:0] rate_total;
+  logic                           prepared;
+  logic        [  COUNT_MB_W-1:0] mb_count;
+  logic signed [     LIMIT_W-1:0] hard_limit;
 
   assign mb_count = COUNT_MB_W'(frame.cfg.width_mbs * frame.cfg.height_mbs);
 
@@ -65,6 +66,7 @@ module pav_rc
       .mb_target   (mb_target),
       .target_total(target_total),
       .rate_total  (rate_total),
+      .hard_limit  (hard_limit),
       .prepared    (prepared),
       .busy        (frame_busy)
   );
@@ -74,25 +76,29 @@ module pav_rc
   // ---------------------------------------------------------------------------
 
   pav_rc_mb u_mb (
-      .clk         (clk_unit),
-      .rst_n       (rst_n),
-      .frame_start (frame.frame_start),
-      .abort_frame (frame.abort),
-      .cfg         (frame.cfg),
-      .rate_on     (rate_on),
-      .mb_target   (mb_target),
-      .target_total(target_total),
-      .rate_total  (rate_total),
-      .prepared    (prepared),
-      .bits_valid  (rc.mb_bits_valid),
-      .bits        (rc.mb_bits),
-      .qp_req      (rc.mb_qp_req),
-      .qp_pos      (rc.mb_qp_pos),
-      .qp_valid    (rc.mb_qp_valid),
-      .qp          (rc.mb_qp),
-      .force_intra (rc.mb_force_intra),
-      .forced      (rc.mb_forced),
-      .busy        (mb_busy)
+      .clk           (clk_unit),
+      .rst_n         (rst_n),
+      .frame_start   (frame.frame_start),
+      .abort_frame   (frame.abort),
+      .cfg           (frame.cfg),
+      .rate_on       (rate_on),
+      .mb_target     (mb_target),
+      .target_total  (target_total),
+      .rate_total    (rate_total),
+      .prepared      (prepared),
+      .mb_count      (mb_count),
+      .hard_limit    (hard_limit),
+      .hdr_bits_valid(rc.hdr_bits_valid),
+      .hdr_bits      (rc.hdr_bits),
+      .bits_valid    (rc.mb_bits_valid),
+      .bits          (rc.mb_bits),
+      .qp_req        (rc.mb_qp_req),
+      .qp_pos        (rc.mb_qp_pos),
+      .qp_valid      (rc.mb_qp_valid),
+      .qp            (rc.mb_qp),
+      .force_intra   (rc.mb_force_intra),
+      .forced        (rc.mb_forced),
+      .busy          (mb_busy)
   );
 
   // verilator lint_off UNUSEDSIGNAL

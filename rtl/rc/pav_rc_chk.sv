@@ -20,6 +20,7 @@ module pav_rc_chk
     // verilator lint_on UNUSEDSIGNAL
     // Entropy coder
     input logic                           frame_bits_valid,
+    input logic                           hdr_bits_valid,
     input logic                           filler_valid,
     input logic        [BYTE_COUNT_W-1:0] filler_bytes,
     input logic                           bits_push,
@@ -29,6 +30,9 @@ module pav_rc_chk
     input logic                           mb_qp_valid,
     input logic        [        QP_W-1:0] mb_qp,
     input logic                           mb_force_intra,
+    input logic                           mb_forced,
+    input logic                           mb_lifted,
+    input logic                           limit_ready,
     input logic                           rate_on,
     // Frame model
     input logic signed [    BUFFER_W-1:0] level,
@@ -92,6 +96,23 @@ module pav_rc_chk
   a_bits_room :
   assert property (bits_push |-> !bits_full);
 
+  // One Hd per frame, and no macroblock QP of CBR or VBR ahead of it
+  logic hdr_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_start || frame_abort) begin
+      hdr_seen <= 1'b0;
+    end else if (hdr_bits_valid) begin
+      hdr_seen <= 1'b1;
+    end
+  end
+
+  a_hdr_once :
+  assert property (hdr_bits_valid |-> !hdr_seen);
+
+  a_mb_qp_after_hdr :
+  assert property (mb_qp_valid && rate_on |-> hdr_seen && limit_ready);
+
   // ---------------------------------------------------------------------------
   // Bounds
   // ---------------------------------------------------------------------------
@@ -106,17 +127,33 @@ module pav_rc_chk
   assert property (mb_qp_valid && !rate_on |-> mb_qp == cfg.frame_qp);
 
   a_mb_qp_range :
-  assert property (mb_qp_valid && rate_on |-> mb_qp >= cfg.coding.qp_min &&
+  assert property (mb_qp_valid && rate_on && !mb_lifted |-> mb_qp >= cfg.coding.qp_min &&
                    mb_qp <= cfg.coding.qp_max);
 
   a_mb_qp_bound :
-  assert property (mb_qp_valid && rate_on && cfg.frame_qp >= cfg.coding.qp_min &&
+  assert property (mb_qp_valid && rate_on && !mb_lifted && cfg.frame_qp >= cfg.coding.qp_min &&
                    cfg.frame_qp <= cfg.coding.qp_max |->
                    int'(mb_qp) >= frame_low && int'(mb_qp) <= frame_high);
 
   a_refresh_in_p :
   assert property (mb_qp_valid && mb_force_intra |-> cfg.frame_type == FRAME_P &&
                    cfg.coding.refresh_enable);
+
+  // ---------------------------------------------------------------------------
+  // Frame bit limit
+  // ---------------------------------------------------------------------------
+
+  a_forced_rate :
+  assert property (mb_qp_valid && mb_forced |-> rate_on && cfg.coding.rc_mode != RC_FIXED_QP);
+
+  a_lifted_rate :
+  assert property (mb_qp_valid && mb_lifted |-> rate_on && cfg.coding.rc_mode != RC_FIXED_QP);
+
+  a_lifted_qp :
+  assert property (mb_qp_valid && mb_lifted |-> mb_qp == QP_W'(QP_LIFTED));
+
+  a_lifted_not_forced :
+  assert property (mb_qp_valid |-> !(mb_lifted && mb_forced));
 
   a_filler_size :
   assert property (filler_valid |-> filler_bytes == '0 ||
@@ -145,6 +182,18 @@ module pav_rc_chk
   c_skip_held :
   cover property (skip_held);
 
+  c_lifted :
+  cover property (mb_qp_valid && mb_lifted);
+
+  c_forced_idr :
+  cover property (mb_qp_valid && mb_forced && cfg.frame_type != FRAME_P);
+
+  c_forced_p :
+  cover property (mb_qp_valid && mb_forced && cfg.frame_type == FRAME_P && !mb_force_intra);
+
+  c_forced_refresh :
+  cover property (mb_qp_valid && mb_forced && mb_force_intra);
+
 endmodule
 
 bind pav_rc pav_rc_chk u_pav_rc_chk (
@@ -157,6 +206,7 @@ bind pav_rc pav_rc_chk u_pav_rc_chk (
     .frame_idle(u_frame.state == u_frame.F_IDLE),
     .cfg(frame.cfg),
     .frame_bits_valid(rc.frame_bits_valid),
+    .hdr_bits_valid(rc.hdr_bits_valid),
     .filler_valid(rc.filler_valid),
     .filler_bytes(rc.filler_bytes),
     .bits_push(u_mb.u_bits.push),
@@ -165,6 +215,9 @@ bind pav_rc pav_rc_chk u_pav_rc_chk (
     .mb_qp_valid(rc.mb_qp_valid),
     .mb_qp(rc.mb_qp),
     .mb_force_intra(rc.mb_force_intra),
+    .mb_forced(rc.mb_forced),
+    .mb_lifted(u_mb.lifted),
+    .limit_ready(u_mb.limit_ready),
     .rate_on(rate_on),
     .level(u_frame.level),
     .raise(u_frame.raise),

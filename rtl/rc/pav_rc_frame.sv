@@ -31,6 +31,7 @@ module pav_rc_frame
     output logic        [    TARGET_W-1:0] mb_target,
     output logic        [   PRODUCT_W-1:0] target_total,
     output logic        [RATE_TOTAL_W-1:0] rate_total,
+    output logic signed [     LIMIT_W-1:0] hard_limit,
     output logic                           prepared,
     output logic                           busy
 );
@@ -660,6 +661,11 @@ module pav_rc_frame
       error      <= error_next;
     end
     if (state == F_ERROR) begin
+      hard_limit <= $signed(
+          LIMIT_W'(cpb_scaled)
+      ) - LIMIT_W'(level) + $signed(
+          LIMIT_W'(pic_bitrate)
+      );
       base <= TARGET_W'(pic_idr ? (vbr_target <<< 2) : vbr_target);
       natural <= TARGET_W'(pic_idr ? ((bitrate_wide - error_held) <<< 2) : (bitrate_wide - error_held));
     end

@@ -1,38 +1,43 @@
 // -----------------------------------------------------------------------------
 // pav_rc_mb.sv
-// Macroblock QP and the refresh column
+// Macroblock QP, frame bit limit and the refresh column
 // -----------------------------------------------------------------------------
 
 module pav_rc_mb
   import pav_pkg::*;
   import pav_rc_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          frame_start,
-    input  logic                          abort_frame,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           frame_start,
+    input  logic                           abort_frame,
     // verilator lint_off UNUSEDSIGNAL
-    input  frame_cfg_t                    cfg,
+    input  frame_cfg_t                     cfg,
     // verilator lint_on UNUSEDSIGNAL
     // Picture values of the frame model
-    input  logic                          rate_on,
-    input  logic       [    TARGET_W-1:0] mb_target,
-    input  logic       [   PRODUCT_W-1:0] target_total,
-    input  logic       [RATE_TOTAL_W-1:0] rate_total,
-    input  logic                          prepared,
+    input  logic                           rate_on,
+    input  logic        [    TARGET_W-1:0] mb_target,
+    input  logic        [   PRODUCT_W-1:0] target_total,
+    input  logic        [RATE_TOTAL_W-1:0] rate_total,
+    input  logic                           prepared,
+    input  logic        [  COUNT_MB_W-1:0] mb_count,
+    input  logic signed [     LIMIT_W-1:0] hard_limit,
+    // Bits ahead of the slice data
+    input  logic                           hdr_bits_valid,
+    input  logic        [      BITS_W-1:0] hdr_bits,
     // Bits after each macroblock
-    input  logic                          bits_valid,
-    input  logic       [      BITS_W-1:0] bits,
+    input  logic                           bits_valid,
+    input  logic        [      BITS_W-1:0] bits,
     // Request of S1
-    input  logic                          qp_req,
+    input  logic                           qp_req,
     // verilator lint_off UNUSEDSIGNAL
-    input  mb_pos_t                       qp_pos,
+    input  mb_pos_t                        qp_pos,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                          qp_valid,
-    output logic       [        QP_W-1:0] qp,
-    output logic                          force_intra,
-    output logic                          forced,
-    output logic                          busy
+    output logic                           qp_valid,
+    output logic        [        QP_W-1:0] qp,
+    output logic                           force_intra,
+    output logic                           forced,
+    output logic                           busy
 );
 
   typedef enum logic [2:0] {
@@ -107,9 +112,13 @@ module pav_rc_mb
   // ---------------------------------------------------------------------------
 
   logic [    MB_X_W-1:0] pos_x;
+  logic [    MB_Y_W-1:0] pos_y;
   logic [MB_INDEX_W-1:0] pos_index;
   logic                  delayed;
   logic                  in_column;
+  logic                  limit_ready;
+  logic                  lifted;
+  logic                  counted;
 
   assign delayed   = (pos_index >= MB_INDEX_W'(MB_DELAY));
   assign in_column = (pos_x == column);
@@ -117,6 +126,7 @@ module pav_rc_mb
   always_ff @(posedge clk) begin
     if (state == M_IDLE && qp_req) begin
       pos_x     <= qp_pos.x;
+      pos_y     <= qp_pos.y;
       pos_index <= qp_pos.index;
     end
   end
@@ -132,9 +142,9 @@ module pav_rc_mb
           end
         end
         M_WAIT: begin
-          if (!rate_on || !delayed) begin
+          if (!rate_on) begin
             state <= M_CLIP;
-          end else if (prepared && !bits_empty) begin
+          end else if (counted) begin
             state <= M_PRODUCT;
           end
         end
@@ -147,7 +157,9 @@ module pav_rc_mb
     end
   end
 
-  assign bits_pop = (state == M_WAIT) && rate_on && delayed && prepared && !bits_empty;
+  // Macroblock 0 waits for Hd, and from D on S(n) is needed as well
+  assign counted  = limit_ready && (!delayed || (prepared && !bits_empty));
+  assign bits_pop = (state == M_WAIT) && rate_on && delayed && counted;
 
   // ---------------------------------------------------------------------------
   // Deviation from the picture target
@@ -190,7 +202,7 @@ module pav_rc_mb
   always_ff @(posedge clk) begin
     if (state == M_WAIT) begin
       delta <= '0;
-    end else if (state == M_DEVIATE) begin
+    end else if (state == M_DEVIATE && delayed) begin
       if ((deviation <<< 2) >= scale) begin
         delta <= 3'sd2;
       end else if ((deviation <<< 3) >= scale) begin
@@ -204,6 +216,36 @@ module pav_rc_mb
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Frame bit limit
+  // ---------------------------------------------------------------------------
+
+  logic limit_forced;
+  logic limit_lifted;
+  logic limit_busy;
+
+  pav_rc_limit u_limit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .frame_start   (frame_start),
+      .abort_frame   (abort_frame),
+      .cfg           (cfg),
+      .mb_count      (mb_count),
+      .column        (column),
+      .hard_limit    (hard_limit),
+      .hdr_bits_valid(hdr_bits_valid),
+      .hdr_bits      (hdr_bits),
+      .ready         (limit_ready),
+      .start         ((state == M_WAIT) && rate_on && counted),
+      .pos_x         (pos_x),
+      .pos_y         (pos_y),
+      .pos_index     (pos_index),
+      .spent         (delayed ? bits_head : '0),
+      .forced        (limit_forced),
+      .lifted        (limit_lifted),
+      .busy          (limit_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // Bound, QP range and the answer
@@ -230,6 +272,8 @@ module pav_rc_mb
     if (state == M_CLIP) begin
       if (!rate_on) begin
         qp <= cfg.frame_qp;
+      end else if (limit_lifted && !limit_forced) begin
+        qp <= QP_W'(QP_LIFTED);
       end else if (raised < $signed({2'b00, cfg.coding.qp_min})) begin
         qp <= cfg.coding.qp_min;
       end else if (raised > $signed({2'b00, cfg.coding.qp_max})) begin
@@ -238,8 +282,8 @@ module pav_rc_mb
         qp <= QP_W'(raised);
       end
       force_intra <= (cfg.frame_type == FRAME_P) && cfg.coding.refresh_enable && in_column;
-      // The frame bit limit is not built, so no macroblock is forced
-      forced <= 1'b0;
+      forced <= rate_on && limit_forced;
+      lifted <= rate_on && limit_lifted && !limit_forced;
     end
   end
 
@@ -251,6 +295,6 @@ module pav_rc_mb
     end
   end
 
-  assign busy = (state != M_IDLE) || qp_valid;
+  assign busy = (state != M_IDLE) || qp_valid || limit_busy;
 
 endmodule

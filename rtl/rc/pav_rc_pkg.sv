@@ -35,6 +35,19 @@ package pav_rc_pkg;
   localparam int STEP_DOWN2 = 51;
   localparam int STEP_DOWN1 = 57;
 
+  // Frame bit limit: reserves a(k), bound Rmax and the widths of the budget.
+  // The budget is kept doubled, so the reserves enter three times.
+  localparam int RESERVE_SKIP = 8;
+  localparam int RESERVE_INTRA = 96;
+  localparam int RESERVE_LAST = 8;
+  localparam int RMAX_FLOOR = 3200;
+  localparam int QP_LIFTED = 51;
+  localparam int RMAX_W = 16;
+  localparam int LIMIT_W = BUFFER_W + 4;
+  localparam int RESERVE_W = 24;
+  localparam int DEMAND_W = 34;
+  localparam int DEMAND_SCALED_W = DEMAND_W + FPS_W;
+
   // Smallest filler, one byte of payload in a filler data NAL unit
   localparam int FILLER_MIN_BITS = 56;
 
