@@ -128,6 +128,19 @@ extern "C" void pav_rc_ref_header(long long header_bits, int ipcm_limit) {
   state.rmax        = std::max(ipcm_limit, 3200);
 }
 
+static int64_t forced_reserve(int64_t k);
+
+// Hd + S(n) at which the remaining budget of a macroblock from D - 1 on meets
+// the forced (lift 0) or the lift threshold, roughly, for stimulus near them
+extern "C" long long pav_rc_ref_room(int ipcm_limit, int lift) {
+  const RateState &s    = state;
+  const int64_t    rmax = std::max(ipcm_limit, 3200);
+  if (s.frame_rate == 0) return 0;
+  int64_t reserve = 7 * rmax;
+  for (int64_t k = 0; k < s.count; k++) reserve += forced_reserve(k);
+  return (2 * s.hard_limit / s.frame_rate - 3 * reserve - 3 * rmax * (lift ? 8 : 1)) / 2;
+}
+
 // Reserve a(k) of a forced macroblock
 static int64_t forced_reserve(int64_t k) {
   const RateState &s      = state;

@@ -42,6 +42,10 @@ module pav_rc_tb
     input longint header_bits,
     input int     ipcm_limit
   );
+  import "DPI-C" function longint pav_rc_ref_room(
+    input int ipcm_limit,
+    input int lift
+  );
   import "DPI-C" function int pav_rc_ref_mb(
     input int     index,
     input longint spent
@@ -137,6 +141,7 @@ module pav_rc_tb
   int          header_late;
   int          refresh_mode;
   bit          heavy;
+  bit          tight;
 
   task automatic new_config(input bit first);
     int rate_kind;
@@ -175,6 +180,8 @@ module pav_rc_tb
     int     count;
     int     skipped;
     int     header_bits;
+    longint room;
+    int     tight_mb;
     int     header_wait;
     bit     expected_forced;
     bit     expected_lifted;
@@ -223,6 +230,14 @@ module pav_rc_tb
 
     // Hd comes from the entropy coder at any time after frame start
     header_bits = pick(0, 3) == 0 ? pick(1_000, 40_000) : pick(100, 1_200);
+    // Small macroblocks from a budget that meets the lift or the forced
+    // threshold within the picture, so that the reserves decide where
+    tight_mb = pick(20, 300);
+    if (tight && coding.rc_mode != RC_FIXED_QP) begin
+      room = pav_rc_ref_room(int'(coding.ipcm_limit), pick(0, 1)) -
+          pick(0, tight_mb * width_mbs * height_mbs);
+      header_bits = (room < 0) ? 0 : (room > 64'd1_000_000) ? 1_000_000 : int'(room);
+    end
     header_wait = pick(0, 3) == 0 ? pick(20, 120) : pick(0, 4);
     pav_rc_ref_header(header_bits, int'(coding.ipcm_limit));
     fork
@@ -245,6 +260,7 @@ module pav_rc_tb
     if (frame_qp > 36) per_mb = per_mb / 2;
     if (idr) per_mb = per_mb * 3;
     if (heavy) per_mb = per_mb * 4;
+    if (tight) per_mb = tight_mb;
     // Scenes of large and small pictures drive the buffer to both ends
     per_mb = per_mb * scene / 4;
     if (per_mb > 4000) per_mb = 4000;
@@ -384,6 +400,7 @@ module pav_rc_tb
     forced_refresh_mbs = 0;
     header_late      = 0;
     heavy            = 1'b0;
+    tight            = 1'b0;
     refresh_mode     = 0;
     rate_pictures    = 0;
     scene            = 4;
@@ -466,6 +483,27 @@ module pav_rc_tb
       end
     end
     heavy = 1'b0;
+    tight = 1'b1;
+    for (int setting = 0; setting < 4; setting++) begin
+      new_config(1'b1);
+      coding.rc_mode       = (setting < 2) ? RC_VBR : RC_CBR;
+      coding.rc_frame_rate = 8'(pick(2, 30));
+      coding.rc_bitrate    = 32'(pick(100_000, 400_000));
+      coding.rc_cpb_size   = 32'(pick(50_000, 300_000));
+      coding.qp_min        = 6'd10;
+      coding.qp_max        = 6'd40;
+      width_mbs            = pick(6, 22);
+      height_mbs           = pick(3, 10);
+      refresh_mode         = (setting % 2 == 1) ? 2 : 1;
+      idr                  = 1'b1;
+      for (int picture = 0; picture < 20; picture++) begin
+        scene = 4;
+        run_picture(idr);
+        idr = (picture == 9);
+      end
+    end
+    tight        = 1'b0;
+    refresh_mode = 0;
     $display("pav_rc_tb: reference capped the filler in %0d pictures, %0d with a full history",
              pav_rc_ref_capped(), pav_rc_ref_full());
     $display("pav_rc_tb: %0d pictures (%0d CBR or VBR, %0d CBR), %0d macroblocks, %0d with filler",
