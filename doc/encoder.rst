@@ -1255,11 +1255,30 @@ A picture within it never makes the decoder's buffer underflow. The limit
 does not depend on the one-second history, so forced macroblocks are the
 last resort against CPB underflow only. Let
 ``Rmax = Max(IPCM_LIMIT, 3200)``, an upper bound on the bits of any one
-macroblock, and ``a(k)`` = 96 bits for a macroblock that must be intra (IDR
-picture or refresh column) and 8 bits otherwise, an upper bound on its bits
-when it is forced (under CABAC, counted as in section 7.5). Let ``Hd`` be the bits of the access unit before the slice
-data (start codes, SPS and PPS when sent, NAL header and slice header, after
-emulation prevention). Before macroblock ``n`` the remaining budget is
+macroblock.
+
+The reserve ``a(k)`` of macroblock ``k`` bounds its bits when it is forced.
+It is 96 bits for a macroblock that must be intra (every macroblock of an IDR
+picture, and the refresh column) and for a macroblock left of the refresh
+column in a P picture with GOP.REFRESH_ENABLE set, because a forced one of
+these is coded intra when its exact skip vector breaks the vector limit of
+section 9.6. It is 8 bits for every other macroblock. The last macroblock
+(``k = N - 1``) is reserved 8 bits more, because under CABAC a forced P_Skip
+that ends the slice counts 16 bits (mb_skip_flag and the terminating flush).
+Every forced macroblock must meet ``bits(k) - bits(k - 1) <= a(k)``, with the
+counts of section 9.2 under CAVLC and CABAC and ``bits(-1) = 0``.
+
+``Hd`` is the number of bits of the access unit ahead of the slice data. It
+is the sum of the following:
+
+* 8 times the bytes of the SPS and PPS NAL units with their start codes, when
+  they are sent;
+* 40 bits for the start code and NAL header of the slice;
+* the bits of the slice header, cabac_alignment_one_bits excluded;
+* 8 bits for every emulation prevention byte within the whole bytes of the
+  slice header.
+
+Before macroblock ``n`` the remaining budget is
 
   ``Rem(n) = Hl - F * (Hd + S(n) + (3/2) * (Min(n, D - 1) * Rmax + sum of a(k) for k = n .. N - 1))``
 
@@ -1270,15 +1289,21 @@ by 2. Then:
 * when ``Rem(n) < F * (3/2) * Rmax``, macroblock ``n`` is forced: in a P
   picture, unless it is in the refresh column, it is coded as P_Skip at the
   exact skip vector; otherwise it is coded as intra 16x16 with the mode of
-  section 6.2, the chroma mode of section 6.3 and every level 0;
+  section 6.2, the chroma mode of section 6.3, mb_qp_delta 0 (its QP_Y is
+  QP_Y,PRED) and every level 0;
 * otherwise, when ``Rem(n) < F * (3/2) * D * Rmax``, the macroblock QP bound
   and QP_MAX are lifted and the macroblock QP is 51;
 * otherwise the macroblock QP is as above.
 
+The QP of a forced macroblock is the one of the first rule, never 51.
 Forced macroblocks never fall back to I_PCM. Since every macroblock in the
 pipeline has been reserved ``Rmax`` and every later one ``a(k)``, the picture
 never exceeds ``Hl``, and so the CPB never underflows. cabac_zero_words are
 outside this bound.
+
+The entropy coder reports ``Hd`` to rate control once the slice header has
+been written. In CBR and VBR the QP of macroblock 0 is not given to S1 before
+then.
 
 9.6 Column refresh
 ------------------
