@@ -343,7 +343,8 @@ MODE   Name     Behaviour
                 history
 ====== ======== ===============================================================
 
-In CBR and VBR the QP of each macroblock stays within QP_MIN to QP_MAX. The
+In CBR and VBR the QP of each macroblock stays within QP_MIN to QP_MAX, except
+where the frame bit limit lifts it to 51. The
 CPB model starts empty, with QP_P as the P frame QP, after reset and at the
 first frame whose RC_MODE, RC_BITRATE or RC_CPB_SIZE differs from the previous
 frame's. An aborted frame leaves the model as the frame before it left it,
@@ -357,10 +358,12 @@ With GOP.REFRESH_ENABLE set, one macroblock column of every P picture is coded
 intra. The column advances by one with every P picture and starts at column 0
 after each IDR picture (encoder specification, section 9.6).
 
-The forced macroblock modes near the frame bit limit (encoder specification,
-section 9.5) are not built. The design codes every macroblock at its rate
-control QP, so a picture that would need them can make the decoder's buffer
-underflow.
+Near the frame bit limit of the encoder specification (section 9.5) rate
+control lifts the macroblock QP to 51 and then forces macroblocks. A forced
+macroblock of a P picture outside the refresh column is coded P_Skip. A forced
+macroblock of an IDR picture or of the refresh column is coded intra 16x16.
+The transform does not code it with zero levels and mb_qp_delta 0 yet, so a
+picture with such a macroblock can exceed the limit.
 
 6.3 Frame end and status queue
 ------------------------------

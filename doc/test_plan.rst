@@ -67,7 +67,8 @@ test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
                with final neighbours, top-row modes port
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
-               emulation prevention; CABAC frames through the binarizer and
+               emulation prevention, ``Hd`` of every frame against the
+               testbench's own count, once per frame; CABAC frames through the binarizer and
                coder against the model's coder (I and P, QP 0 to 51, I_PCM,
                levels past the CAVLC clip, cabac_zero_words, filler, an
                abort, a return to CAVLC), the clock gate of the unused path
@@ -87,13 +88,19 @@ cabac-bin      bins: I and P frames of every macroblock type, P_Skip runs,
                of any size, stray fields in records, aborts, stalls on both
                sides
 test-rc        rate control through its interfaces against the arithmetic of
-               the model's rate control, reproduced in a DPI-C file: 624
+               the model's rate control, reproduced in a DPI-C file: 744
                pictures in fixed QP, CBR and VBR at random rates, CPB sizes,
-               frame rates of 1 to 255, QP ranges, bounds, sizes, skip counts
-               and macroblock bit counts; frame QP, filler, macroblock QP,
-               refresh flag and forced flag compared at every step; a CPB
-               driven past its size followed by a quiet scene; IDR raise,
-               filler cap, window cap and skip rule each reached; the unit
+               frame rates of 1 to 255, QP ranges, bounds, IPCM_LIMIT, sizes,
+               skip counts, macroblock bit counts and ``Hd``; frame QP,
+               filler, macroblock QP (lifted to 51 or not), refresh flag and
+               forced flag compared at every step; ``Hd`` up to 120 cycles
+               after frame start, macroblock 0 answered only after it; a CPB
+               driven past its size followed by a quiet scene; small CPBs in
+               CBR and VBR, with and without column refresh, with large
+               macroblocks and with small ones from a budget near the limit
+               at macroblock 0; IDR raise, filler cap, window cap, skip
+               rule, the lift and forced macroblocks in IDR pictures, in P
+               pictures and in the refresh column each reached; the unit
                clock stopped while idle
 test-top       register map, push rules, queues, interrupt, resets, races
 ============== =================================================================
@@ -726,10 +733,10 @@ Case                                 Worst window      Lowest fullness     Fille
 ==================================== ================= =================== ================ ====== ========
 rc_cbr_pan_320x240                   -3.12%            394,482 of 500,000  1,541 in 14      0      0
 rc_cbr_static_after_pan_320x240      -3.12%            126,712 of 300,000  34,194 in 22     0      21
-rc_cbr_detail_after_static_320x240   +64.20%, not      71,512 of 300,000   35,936 in 22     0      27
+rc_cbr_detail_after_static_320x240   +64.16%, not      71,656 of 300,000   35,936 in 22     0      27
                                      checked
-rc_vbr_peak_320x240                  none              71,528 of 300,000   none             0      29
-rc_vbr_peak_128x96                   none              56,869 of 60,000    none             0      0
+rc_vbr_peak_320x240                  none              71,488 of 300,000   none             0      29
+rc_vbr_peak_128x96                   none              57,733 of 60,000    none             0      0
 ==================================== ================= =================== ================ ====== ========
 
 The design step of ``make test-top-rc-long`` took 14 min 20 s of wall time
