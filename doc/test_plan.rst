@@ -739,10 +739,10 @@ rc_vbr_peak_320x240                  none              71,488 of 300,000   none 
 rc_vbr_peak_128x96                   none              57,733 of 60,000    none             0      0
 ==================================== ================= =================== ================ ====== ========
 
-The design step of ``make test-top-rc-long`` took 14 min 20 s of wall time
-on a shared machine under load (13 min 34 s of CPU time, 6.4 to 6.7 million
-cycles per case), and the model step about 1 min. The group ``rc`` took
-1 min 22 s of wall time on its own.
+The design step of ``make test-top-rc-long`` takes 5.5 to 6.4 million cycles
+per case. It took 14 min 20 s of wall time on a shared machine under load,
+and about 34 min under heavy load, and the model step takes about 1 min. The
+group ``rc`` took 1 min 22 s of wall time on its own.
 
 3.8 Rate cases
 --------------

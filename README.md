@@ -194,9 +194,9 @@ The following table gives the state of each part.
 | Entropy coder (CAVLC and CABAC), headers, ring writer | built, CABAC bit counts for rate control open (known issues) | `make test-ec` |
 | CABAC arithmetic coder and context store | built, in the entropy coder | `make test-ec-cabac` |
 | CABAC binarizer | built, in the entropy coder | `make test-ec-cabac-bin` |
-| Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh; without the forced modes of the frame bit limit | `make test-rc`, `make test-top-rate` |
+| Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh, the QP 51 lift and forced flag of the frame bit limit | `make test-rc`, `make test-top-rate` |
 | Whole encoder, I and P pictures, CAVLC and CABAC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
-| Frame bit limit of rate control (QP lift and forced modes) | specified and modelled, not built | none |
+| Frame bit limit of rate control (QP lift and forced modes) | built in rate control, with `Hd` from the entropy coder; forced intra macroblocks without the transform's zero levels and mb_qp_delta 0 (known issues) | `make test-rc`, `make test-ec`, `make test-top-rc-group` |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac`, `make test-model-rate` |
 
 ## Measured results
@@ -224,7 +224,7 @@ per unit in `tools/README.rst`.
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 19 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, and the transform with intra 4x4, the CABAC bound and the luma DC change) and 0.04 ns (integer search), 0.10 ns for the intra search after intra 4x4, 0.24 ns for the entropy coder with both CABAC modules, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, and the transform with intra 4x4, the CABAC bound and the luma DC change) and 0.04 ns (integer search), 0.10 ns for the intra search after intra 4x4, 0.24 ns for the entropy coder with both CABAC modules, 0.13 ns for rate control with the frame bit limit, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
 | Line and branch coverage of `rtl/` | 90% | 98.7% of lines, 97.8% of branches, 40 cover points hit, on the tree before intra 4x4, rate control and the CABAC integration were merged; the run on the final tree stopped at a failure (known issues) | `make coverage` |
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -3.12% worst (CAVLC), -3.12% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
@@ -235,20 +235,20 @@ per unit in `tools/README.rst`.
 
 Each line gives an open point and its reason.
 
-1. The frame bit limit of rate control (the QP 51 lift and the forced modes
-   of `doc/encoder.rst` section 9.5) is specified and modelled in
-   `dv/model` but not built in the RTL. It needs the bits ahead of the slice
-   data (`Hd`) from the entropy coder and a zero-level path in the transform
-   for forced intra macroblocks. Rate control never asserts its forced flag,
-   so a picture that would need the limit differs from the model and can
-   make the decoder's buffer underflow. The unit test compares the flag with
-   0 only. The cases `rc_vbr_peak_128x96`, `rc_vbr_peak_320x240` and
-   `rc_cbr_detail_after_static_320x240` (section 3.7 of the test plan) pass
-   on the model and differ on the design where the model lifts the
-   macroblock QP to 51, and the design's stream of `rc_vbr_peak_320x240`
-   underflows the CPB at 8 pictures from picture 41 on. They are listed in
-   `dv/top/known_failures.tsv`. `make test-top-rc-long` is not part of
-   `make check` because its design step takes about 14 minutes.
+1. The frame bit limit of rate control (`doc/encoder.rst` section 9.5) is
+   built in rate control, with `Hd` from the entropy coder. `make test-rc`
+   compares the QP 51 lift and the forced flag with the model's arithmetic,
+   and the cases `rc_vbr_peak_128x96`, `rc_vbr_peak_320x240` and
+   `rc_cbr_detail_after_static_320x240` (section 3.7 of the test plan), in
+   which the model lifts the macroblock QP, are bit-exact with the model.
+   Mode decision codes a forced macroblock of a P picture outside the
+   refresh column as P_Skip. A forced macroblock of an IDR picture or of the
+   refresh column is coded intra 16x16, but the transform does not code it
+   with zero levels and mb_qp_delta 0 yet, so a picture with such a
+   macroblock differs from the model and can exceed its limit. No top-level
+   case forces a macroblock in the model's stream, so none shows this.
+   `make test-top-rc-long` is not part of `make check` because its design
+   step takes 14 to 34 minutes on a shared machine.
 2. Under CABAC the bit count that the entropy coder reports to rate control
    is not `bits(k)` of `doc/encoder.rst` section 9.2. The coder forwards an
    ELEM_MB_END mark once every bit written before it has left, so the count
@@ -292,12 +292,16 @@ Each line gives an open point and its reason.
    cabac_init_idc 1 and 2 are checked by `make test-model` and by a
    comparison with a second listing of the standard's tables, not by a
    decoder.
-8. Under CABAC the reserve `a(k)` of `doc/encoder.rst` section 9.5, counted
-   as in section 7.5, does not bound every forced macroblock. A forced intra
-   macroblock with an mb_qp_delta outside -2..3 in an IDR picture (outside
-   -1..2 in a P picture) counts more than 96 bits, and a forced P_Skip that
-   is the last macroblock counts 16. The rule is kept until rate control is
-   revised for CABAC.
+8. The reserve `a(k)` of `doc/encoder.rst` section 9.5 covers the last
+   macroblock of a picture and, with column refresh, the columns up to the
+   refresh column, and a forced intra macroblock is specified with
+   mb_qp_delta 0. The model stops with an error when a forced macroblock
+   counts more than its reserve (section 9.2 counts). `make test-model` and
+   `make test-model-ffmpeg-cabac`, with 144 forced macroblocks under CABAC,
+   pass this check. The model still codes a forced intra macroblock at its
+   rate control QP, so under CABAC one with an mb_qp_delta outside -2..3 in
+   an IDR picture (outside -1..2 in a P picture) can count more than 96 bits
+   and stop the model. No model test reaches this.
 9. CBR holds the one-second band by the picture targets, the frame and
    macroblock QP and filler, and forces macroblocks only against CPB
    underflow (`doc/encoder.rst` sections 9.4 and 9.5). At a scene cut the
