@@ -153,6 +153,7 @@ class FrameCoder {
   Mv        exact_skip(int mb_x, int mb_y) const;
 
   // S1 and S2
+  bool             restricted(int mb_x) const;
   MacroblockSearch search_context(int mb_x, int mb_y) const;
   void integer_search(int mb_x, int mb_y, SearchResult &result);
   void fractional_search(int mb_x, int mb_y, const SearchResult &search, EstimateResult &estimate);
@@ -165,6 +166,7 @@ class FrameCoder {
   // S3
   void      code_macroblock(int mb_x, int mb_y, BitWriter &slice);
   bool      rate_control(int index);
+  int64_t   forced_reserve(int64_t index) const;
   Neighbour neighbour_at(int mb_x, int mb_y, int x, int y, const Mv current[16],
                          const bool decoded[16]) const;
   void      set_inter_vectors(int mb_x, int mb_y, MbWork &work, const Mv *vectors);

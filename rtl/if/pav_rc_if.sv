@@ -14,6 +14,8 @@ interface pav_rc_if;
   logic                           frame_bits_valid;  // entropy coder, at frame end
   logic        [      BITS_W-1:0] frame_bits;
   logic        [    MB_INDEX_W:0] frame_skipped;  // P_Skip macroblocks of the frame
+  logic                           hdr_bits_valid;  // entropy coder, once the slice header is out
+  logic        [      BITS_W-1:0] hdr_bits;
   logic                           mb_bits_valid;  // entropy coder, per macroblock
   logic        [      BITS_W-1:0] mb_bits;
   logic                           mb_qp_req;  // S1, at macroblock start
@@ -22,6 +24,8 @@ interface pav_rc_if;
   logic        [        QP_W-1:0] mb_qp;
   logic                           mb_force_intra;  // refresh column
   logic                           mb_forced;  // frame bit limit near
+  logic                           refresh_on;  // column refresh in this P picture
+  logic        [      MB_X_W-1:0] refresh_column;
   logic                           filler_valid;  // filler bytes to append after the frame
   logic        [BYTE_COUNT_W-1:0] filler_bytes;
 
@@ -34,6 +38,8 @@ interface pav_rc_if;
       input frame_bits_valid,
       input frame_bits,
       input frame_skipped,
+      input hdr_bits_valid,
+      input hdr_bits,
       input mb_bits_valid,
       input mb_bits,
       input mb_qp_req,
@@ -42,6 +48,8 @@ interface pav_rc_if;
       output mb_qp,
       output mb_force_intra,
       output mb_forced,
+      output refresh_on,
+      output refresh_column,
       output filler_valid,
       output filler_bytes
   );
@@ -56,6 +64,8 @@ interface pav_rc_if;
       output frame_bits_valid,
       output frame_bits,
       output frame_skipped,
+      output hdr_bits_valid,
+      output hdr_bits,
       output mb_bits_valid,
       output mb_bits,
       input filler_valid,
@@ -67,6 +77,8 @@ interface pav_rc_if;
       input mb_qp_valid,
       input mb_qp,
       input mb_forced,
-      input mb_force_intra
+      input mb_force_intra,
+      input refresh_on,
+      input refresh_column
   );
 endinterface
