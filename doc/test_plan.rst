@@ -776,8 +776,8 @@ rc_forced_cbr_quiet_176x144          rc        rc_quiet_176x144, CBR at 45 kbit/
                                                REFRESH_ENABLE, CABAC                                 forced
 rc_forced_vbr_quiet_176x144          rc        as rc_forced_cbr_quiet_176x144 under VBR and CAVLC,   CPB, forced
                                                without refresh
-rc_forced_cbr_cut_128x96             rc        rc_cut_128x96, CBR at 30 kbit/s, CPB 39.5 kbit,       CPB, refresh,
-                                               REFRESH_ENABLE, CAVLC, FORCE_IDR at the cut (frame 8) forced
+rc_forced_cbr_cut_128x96             rc        rc_cut_128x96, CBR at 30 kbit/s, CPB 39 kbit, CAVLC,  CPB, forced
+                                               FORCE_IDR at the cut (frame 8), without refresh
 rc_reconfig_random_7                 rc_random 24 jobs drawn from seed 7, four queued ahead          settings,
                                                                                                      refresh, CPB,
                                                                                                      changes
@@ -791,12 +791,13 @@ lies just under what the frame bit limit of the encoder specification
 (section 9.5) reserves at the start of a picture, ``(3/2) (D - 1) Rmax`` for
 the macroblocks in the pipeline and ``(3/2) a(k)`` for the rest. Every IDR
 picture of these cases is therefore forced from one of its first eight
-macroblocks on. A P picture reserves less and reaches the limit only when
-the encoder buffer is fuller. In the model's streams that holds for every P
-picture of three cases and for one P picture of rc_forced_vbr_quiet_176x144.
-In rc_forced_cbr_cut_128x96 the static P pictures before the cut stay clear
-of the forcing, the IDR picture at the cut is forced, and so are the P
-pictures after it while the encoder buffer still holds its bits.
+macroblocks on. A P picture without refresh reserves less and reaches the
+limit only when the encoder buffer is fuller. Under refresh the columns left
+of the refresh column are reserved as much as in an IDR picture, so in the
+model's streams every P picture of the three refresh cases is forced, and
+one P picture of rc_forced_vbr_quiet_176x144. In rc_forced_cbr_cut_128x96
+the static P pictures 2 to 7 stay clear of the forcing, the IDR picture at
+the cut is forced, and so are P pictures 1, 9 and 11.
 
 The random reconfiguration cases take their 24 jobs from rc_pan_128x96,
 rc_pan_96x64 and rc_quiet_176x144, each sequence read on from where it was
@@ -860,14 +861,14 @@ macroblock.
 Case                                 Pictures Forced   Forced   Forced   Lifted   Lifted
                                               pictures P_Skip   intra    pictures to 51
 ==================================== ======== ======== ======== ======== ======== ========
-rc_cbr_detail_after_static_320x240   60       0        0        0        2        284
-rc_vbr_peak_320x240                  60       0        0        0        3        660
+rc_cbr_detail_after_static_320x240   60       0        0        0        2        281
+rc_vbr_peak_320x240                  60       0        0        0        3        659
 rc_vbr_peak_128x96                   24       0        0        0        24       1,033
-rc_forced_cbr_quiet_128x96           16       16       120      59       16       589
-rc_forced_vbr_quiet_128x96           16       16       148      65       16       555
-rc_forced_cbr_quiet_176x144          12       12       115      99       12       974
-rc_forced_vbr_quiet_176x144          12       2        5        86       12       1,086
-rc_forced_cbr_cut_128x96             16       8        68       80       16       613
+rc_forced_cbr_quiet_128x96           16       16       301      143      16       324
+rc_forced_vbr_quiet_128x96           16       16       306      143      16       319
+rc_forced_cbr_quiet_176x144          12       12       563      206      12       419
+rc_forced_vbr_quiet_176x144          12       2        5        86       12       1,087
+rc_forced_cbr_cut_128x96             16       5        49       73       16       632
 ==================================== ======== ======== ======== ======== ======== ========
 
 The design step of ``make test-top-rc-long`` takes 5.5 to 6.5 million cycles

@@ -420,12 +420,12 @@ void add_rc_cases(std::vector<StreamCase>& cases) {
 
   // A static scene and then a cut to a detailed one, coded as an IDR picture.
   // The IDR picture reserves more than a P picture, so the limit forces it
-  // while the static P pictures before it stay clear of the limit.
-  std::vector<JobSpec> cut = at_rate(sequence_jobs("rc_cut_128x96", 16), kRcModeCbr, 30000, 39500);
-  for (JobSpec& job : cut) job.gop = gop(0, true);
+  // while the static P pictures before it stay clear of the limit. Refresh
+  // stays off, because it raises the reserve of a P picture towards an IDR
+  // picture's.
+  std::vector<JobSpec> cut = at_rate(sequence_jobs("rc_cut_128x96", 16), kRcModeCbr, 30000, 39000);
   cut[8].flags |= kJobFlagsForceIdr;
   StreamCase after_static        = rc_case("rc_forced_cbr_cut_128x96", "rc", cut);
-  after_static.rate.refresh      = true;
   after_static.needs.forced_idr  = true;
   after_static.needs.forced_skip = true;
   after_static.needs.lifted      = true;

@@ -247,14 +247,22 @@ Each line gives an open point and its reason.
    refresh column as P_Skip. A forced macroblock of an IDR picture or of the
    refresh column is coded intra 16x16, but the transform does not code it
    with zero levels and mb_qp_delta 0 yet, so a picture with such a
-   macroblock differs from the model and can exceed its limit. No top-level
-   case forces a macroblock in the model's stream, so none shows this.
+   macroblock differs from the model and can exceed its limit. The five
+   forced-mode cases of the group `rc` (`rc_forced_cbr_quiet_128x96`,
+   `rc_forced_vbr_quiet_128x96`, `rc_forced_cbr_quiet_176x144`,
+   `rc_forced_vbr_quiet_176x144` and `rc_forced_cbr_cut_128x96`, section 3.7
+   of the test plan) force most macroblocks of their IDR pictures in the
+   model's stream. On the design each IDR picture is 16 to 108 times the
+   model's and differs from byte 48 to 71 on, and the design's stream
+   underflows the CPB in two of them. They are listed in
+   `dv/top/known_failures.tsv`.
    `make test-top-rc-long` is not part of `make check` because its design
    step takes 14 to 34 minutes on a shared machine.
-2. Under CABAC, CBR and VBR run at the top level only in cases in which the
-   model forces no macroblock (`rc_cabac_cbr_pan_128x96`,
-   `rc_cabac_vbr_pan_128x96` and `rc_cabac_cbr_pan_320x240`, section 3.7 of
-   the test plan), because the forced modes are not built (issue 1). The bit
+2. Under CABAC, CBR and VBR match the model at the top level only in cases
+   in which the model forces no macroblock (`rc_cabac_cbr_pan_128x96`,
+   `rc_cabac_vbr_pan_128x96`, `rc_cabac_cbr_pan_320x240` and the random
+   reconfiguration cases, section 3.7 of the test plan), because forced
+   intra macroblocks are not coded as specified yet (issue 1). The bit
    count of the entropy coder equals `bits(k)` of the encoder specification
    (section 9.2) under both entropy modes (`make test-ec`).
 3. Under CABAC the I_PCM check uses the bound of `doc/encoder.rst` section
