@@ -877,7 +877,11 @@ and about 34 min under heavy load, and the model step takes about 1 min.
 With its five forced-mode cases and before its two CABAC cases were added
 (511,154 and 505,502 cycles), ``make test-top-rc-group`` took 4 min 28 s of
 wall time on its own on the shared machine (3 min 48 s of CPU time), and
-``make test-top-rc-random`` took 1 min 4 s.
+``make test-top-rc-random`` took 1 min 4 s. With all 14 cases of the group
+``rc``, the two ran side by side in 6 min 24 s and 2 min 53 s of wall time
+(6 min 0 s and 2 min 31 s of CPU time) on the same machine under heavier
+load. The five forced-mode cases take 306,000 to 445,000 cycles each, and
+the two random reconfiguration cases 560,000 and 833,000.
 
 3.8 Rate cases
 --------------
