@@ -204,6 +204,8 @@ it is neither P_Skip nor I_PCM and its coded_block_pattern is not 0.
   ``mb_qp_delta = ((QP_Y - QP_Y,PRED + 26) mod 52) - 26``, with a
   non-negative ``mod``, which is in -26..25 and reverses the decoder's wrap
   of equation 7-37.
+* A forced intra macroblock (section 9.5) carries mb_qp_delta 0, so
+  ``QP_Y = QP_Y,PRED``.
 * Without mb_qp_delta (P_Skip, I_PCM, or coded_block_pattern 0 and not intra
   16x16), ``QP_Y = QP_Y,PRED``, as the decoder infers (clause 7.4.5).
 
@@ -218,9 +220,9 @@ the previous macroblock in decoding order carried a non-zero mb_qp_delta
 mb_qp_delta, count as zero, and so does the missing predecessor of the first
 macroblock.
 
-A macroblock without mb_qp_delta has no non-zero level, so coding it with
-``QP_Y,PRED`` in place of the rate control QP does not change its
-reconstruction.
+A macroblock without mb_qp_delta has no non-zero level, and neither has a
+forced intra macroblock, so coding either with ``QP_Y,PRED`` in place of the
+rate control QP does not change its reconstruction.
 
 3 NAL units and headers
 =======================
@@ -1063,12 +1065,14 @@ So no macroblock emits more than ``L`` bits, whatever the context states.
 
 For each macroblock S3 takes these steps in order:
 
-#. choose the type (section 7.1, or 7.3 for an early-skip macroblock, or the
-   forced modes of section 9.5);
+#. choose the type: section 9.5 for a forced macroblock (P_Skip at the exact
+   skip vector or forced intra), section 7.3 for an early-skip macroblock and
+   section 7.1 for every other one;
 #. predict, transform and quantize at the rate control QP, with intra or
-   inter rounding by the type;
+   inter rounding by the type, and set every level of a forced intra
+   macroblock to 0;
 #. derive coded_block_pattern and apply section 7.4;
-#. for a macroblock that is not P_Skip, apply section 7.5;
+#. for a macroblock that is neither P_Skip nor forced, apply section 7.5;
 #. set QP_Y by section 2.5 and reconstruct.
 
 8 Deblocking
@@ -1267,18 +1271,29 @@ where the factor 3/2 bounds the growth by emulation prevention (one byte
 ``03`` per two zero bytes). Comparisons are made exactly, multiplied through
 by 2. Then:
 
-* when ``Rem(n) < F * (3/2) * Rmax``, macroblock ``n`` is forced: in a P
-  picture, unless it is in the refresh column, it is coded as P_Skip at the
-  exact skip vector; otherwise it is coded as intra 16x16 with the mode of
-  section 6.2, the chroma mode of section 6.3 and every level 0;
+* when ``Rem(n) < F * (3/2) * Rmax``, macroblock ``n`` is forced (see
+  below);
 * otherwise, when ``Rem(n) < F * (3/2) * D * Rmax``, the macroblock QP bound
   and QP_MAX are lifted and the macroblock QP is 51;
 * otherwise the macroblock QP is as above.
 
-Forced macroblocks never fall back to I_PCM. Since every macroblock in the
-pipeline has been reserved ``Rmax`` and every later one ``a(k)``, the picture
-never exceeds ``Hl``, and so the CPB never underflows. cabac_zero_words are
-outside this bound.
+A forced macroblock of a P picture outside the refresh column is coded as
+P_Skip at the exact skip vector (section 7.3), whatever its SADs. Every other
+forced macroblock is coded as forced intra, which is intra 16x16 with the
+following properties:
+
+* the intra 16x16 mode of section 6.2 and the chroma mode of section 6.3;
+* every level 0, so coded_block_pattern is 0 and the Intra16x16DCLevel block
+  holds no coefficient;
+* a reconstruction equal to the prediction;
+* mb_qp_delta 0, so ``QP_Y = QP_Y,PRED`` (section 2.5).
+
+The mb_qp_delta is held at 0 because under CABAC a large mb_qp_delta alone
+can take a forced intra macroblock past its reserve of 96 bits. Forced
+macroblocks never fall back to I_PCM. Since every macroblock in the pipeline
+has been reserved ``Rmax`` and every later one ``a(k)``, the picture never
+exceeds ``Hl``, and so the CPB never underflows. cabac_zero_words are outside
+this bound.
 
 9.6 Column refresh
 ------------------

@@ -533,12 +533,17 @@ void FrameCoder::code_macroblock(int mb_x, int mb_y, BitWriter &slice) {
   Mv       vectors[4];
   bool     skip_coded = false;
 
+  // A forced macroblock that must be intra is coded as intra 16x16 without
+  // levels (section 9.5). Any other forced macroblock is P_Skip.
+  work.forced_intra16 = forced && (!p_picture || forced_intra);
+
   const long intra16_cost = 16L * estimate.intra16_satd + long(lambda) * (p_picture ? 7 : 5);
   const long intra4_cost  = estimate.intra4_cost + long(lambda) * (p_picture ? 5 : 1);
-  if (!p_picture || forced_intra) {
-    // a macroblock forced by rate control is intra 16x16 (section 9.5)
-    work.type = options_.intra4x4_search && !forced && intra4_cost < intra16_cost ? MbType::I_4X4
-                                                                                  : MbType::I_16X16;
+  if (work.forced_intra16) {
+    work.type = MbType::I_16X16;
+  } else if (!p_picture || forced_intra) {
+    work.type = options_.intra4x4_search && intra4_cost < intra16_cost ? MbType::I_4X4
+                                                                       : MbType::I_16X16;
   } else if (search.early_skip || forced) {
     work.type  = MbType::P_16X16;
     vectors[0] = skip;
@@ -590,7 +595,7 @@ void FrameCoder::code_macroblock(int mb_x, int mb_y, BitWriter &slice) {
     predict_intra(mb_x, mb_y, work);
     if (work.type == MbType::I_4X4) {
       for (int k = 0; k < 16; k++) work.intra4_modes[k] = estimate.intra4_modes[k];
-      intra4x4_code(mb_x, mb_y, work, forced);
+      intra4x4_code(mb_x, mb_y, work, work.forced_intra16);
     }
   } else {
     set_inter_vectors(mb_x, mb_y, work, vectors);
@@ -599,7 +604,7 @@ void FrameCoder::code_macroblock(int mb_x, int mb_y, BitWriter &slice) {
   if (skip_coded) {
     work.type = MbType::P_SKIP;
   } else {
-    transform_quantize(work, forced);
+    transform_quantize(work, work.forced_intra16);
     if (work.type == MbType::P_16X16 && work.mv[0] == skip && work.cbp_luma == 0 &&
         work.cbp_chroma == 0)
       work.type = MbType::P_SKIP;
@@ -618,7 +623,8 @@ void FrameCoder::code_macroblock(int mb_x, int mb_y, BitWriter &slice) {
   std::vector<CabacBin> bins;
   if (work.type != MbType::P_SKIP) {
     has_delta = work.type == MbType::I_16X16 || work.cbp_luma != 0 || work.cbp_chroma != 0;
-    if (has_delta) qp_y = work.qp;
+    // a forced intra macroblock keeps QP_Y,PRED, so its mb_qp_delta is 0
+    if (has_delta && !work.forced_intra16) qp_y = work.qp;
     qp_delta = ((qp_y - qp_pred_ + 26 + 52) % 52) - 26;
     if (cabac) {
       syntax             = cabac_syntax(work, qp_delta, last);
@@ -629,7 +635,7 @@ void FrameCoder::code_macroblock(int mb_x, int mb_y, BitWriter &slice) {
       write_macroblock(macroblock, mb_x, mb_y, work, qp_delta);
       record.syntax_bits = int(macroblock.bit_count());
     }
-    if (!forced && record.syntax_bits > job_.ipcm_limit) {
+    if (!work.forced_intra16 && record.syntax_bits > job_.ipcm_limit) {
       work.type  = MbType::I_PCM;
       work.intra = true;
       qp_y       = qp_pred_;

@@ -121,6 +121,7 @@ struct MbWork {
   uint8_t chroma_coeff[2][4];
   int     intra4_modes[16];      // raster order
   int     intra4_predicted[16];  // predIntra4x4PredMode, raster order
+  bool    forced_intra16 = false;  // frame bit limit: every level 0, mb_qp_delta 0
 };
 
 class FrameCoder {

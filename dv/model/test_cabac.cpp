@@ -1213,7 +1213,8 @@ void test_frames(std::mt19937 &rng) {
       job.refresh_enable = true;
     }
     Encoder encoder(options);
-    int     forced = 0;
+    int     forced       = 0;
+    int     forced_intra = 0;
     Picture reference;
     for (int frame = 0; frame < 3; frame++) {
       Picture source;
@@ -1248,15 +1249,25 @@ void test_frames(std::mt19937 &rng) {
                   frame, result.bytes.size(), long(result.cabac_bins), result.cabac_zero_words,
                   pcm_total - pcm_before, skip_total - skip_before);
       zero_word_total += result.cabac_zero_words;
+      int qp_pred = result.qp;
       for (const MbRecord &record : result.macroblocks) {
         forced += record.forced;
         if (record.forced)
           check(record.type == MbType::I_16X16 || record.type == MbType::P_SKIP,
                 std::string(c.name) + ": a forced macroblock is neither I_16x16 nor P_Skip");
+        if (record.forced && record.type == MbType::I_16X16) {
+          forced_intra++;
+          check(record.cbp_luma == 0 && record.cbp_chroma == 0 && record.largest_level == 0,
+                std::string(c.name) + ": a forced intra macroblock has a level");
+          check(record.qp == qp_pred,
+                std::string(c.name) + ": a forced intra macroblock has a QP_Y other than QP_Y,PRED");
+        }
+        qp_pred = record.qp;
       }
       reference = std::move(result.recon);
     }
     if (c.cbr) check(forced > 0, std::string(c.name) + ": no macroblock forced");
+    if (c.cbr) check(forced_intra > 0, std::string(c.name) + ": no intra macroblock forced");
   }
   check(pcm_total > 0, "no I_PCM macroblock read back");
   check(skip_total > 0, "no P_Skip macroblock read back");
