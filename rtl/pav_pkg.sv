@@ -325,6 +325,7 @@ package pav_pkg;
     logic [BLOCKS_4X4-1:0][3:0] intra4_modes;
     logic [QP_W-1:0]            qp;
     logic                       intra;
+    logic                       forced_intra16;  // every level 0, mb_qp_delta 0, never I_PCM
   } mb_decision_t;
 
   // S3 to entropy coder: macroblock header record

@@ -154,6 +154,7 @@ int partition_differences(int mb_x, int mb_y, MbType type, const Mv *vectors, Mv
 struct Sequence {
   std::vector<pav_model::FrameResult> frames;
   std::vector<pav_model::Picture>     sources;
+  std::vector<int>                    refresh_columns;  // -1 without one
   pav_model::JobConfig                job;
 };
 
@@ -232,9 +233,12 @@ void md_model_skip(int mb_x, int mb_y, int left_x, int left_y, int *skip_x, int 
 }
 
 // The first decision of S3, as in the model's macroblock coder: the type by the
-// costs of the decision table, or the P_Skip candidate of an early-skip
-// macroblock at the exact skip vector. type follows the enumeration MbType.
-void md_model_decide(int mb_x, int mb_y, int p_picture, int early_skip, int qp,
+// costs of the decision table, or the P_Skip candidate of an early-skip or
+// forced macroblock at the exact skip vector. A forced macroblock that must be
+// intra (IDR picture or refresh column) is intra 16x16 with every level 0 and
+// sets forced_intra16. type follows the enumeration MbType.
+void md_model_decide(int mb_x, int mb_y, int p_picture, int early_skip, int force_intra,
+                     int forced, int *forced_intra16, int qp,
                      const int *fractional_x, const int *fractional_y, const int *type_costs,
                      int intra16_satd, int intra4_cost, int *type, int *quadrant_x,
                      int *quadrant_y, int *mvd_x,
@@ -248,9 +252,12 @@ void md_model_decide(int mb_x, int mb_y, int p_picture, int early_skip, int qp,
   const long intra16 = 16L * intra16_satd + lambda * (p_picture ? 7 : 5);
   const long intra4  = long(intra4_cost) + lambda * (p_picture ? 5 : 1);
 
-  if (!p_picture) {
+  *forced_intra16 = forced && (!p_picture || force_intra);
+  if (*forced_intra16) {
+    chosen = MbType::I_16X16;
+  } else if (!p_picture || force_intra) {
     chosen = intra4 < intra16 ? MbType::I_4X4 : MbType::I_16X16;
-  } else if (p_picture && early_skip) {
+  } else if (early_skip || forced) {
     chosen     = MbType::P_SKIP;
     vectors[0] = skip;
   } else {
@@ -312,7 +319,7 @@ void md_model_commit(int mb_x, int mb_y, int intra, const int *quadrant_x,
 // Codes an IDR picture and then P pictures of a synthetic sequence
 void md_picture_encode(int seed, int width, int height, int frames, int search_range_x,
                        int qp_i, int qp_p, int skip_threshold, int skip_threshold_chroma,
-                       int ipcm_limit) {
+                       int ipcm_limit, int tight_rate) {
   std::mt19937              generator{uint32_t(seed)};
   pav_model::BuildOptions   options;
   options.search_range_x  = search_range_x;
@@ -326,6 +333,15 @@ void md_picture_encode(int seed, int width, int height, int frames, int search_r
   job.skip_threshold        = skip_threshold;
   job.skip_threshold_chroma = skip_threshold_chroma;
   job.ipcm_limit            = ipcm_limit;
+  // CBR with a CPB far too small for the scene, so that rate control forces
+  // macroblocks in the IDR picture, in P pictures and in the refresh column
+  if (tight_rate) {
+    job.rc_mode        = 1;
+    job.frame_rate     = 30;
+    job.rc_bitrate     = 60000;
+    job.rc_cpb_size    = 3000;
+    job.refresh_enable = true;
+  }
   sequence                  = Sequence{};
   sequence.job              = job;
   // A still scene, a pan, or a pan with a moving square
@@ -340,6 +356,9 @@ void md_picture_encode(int seed, int width, int height, int frames, int search_r
     const pav_model::Picture *reference = frame > 0 ? &sequence.frames.back().recon : nullptr;
     sequence.frames.push_back(encoder.encode(job, source, reference));
     sequence.sources.push_back(source);
+    // the column of the j-th P picture after the IDR picture is (j - 1) mod W
+    const int width_mbs = (width + 15) / 16;
+    sequence.refresh_columns.push_back(tight_rate && frame > 0 ? (frame - 1) % width_mbs : -1);
   }
 }
 
@@ -347,7 +366,8 @@ void md_picture_encode(int seed, int width, int height, int frames, int search_r
 // 5 syntax bits, 6 intra16 mode, 7 intra16 SATD, 8 chroma mode, 9..17 integer x,
 // 18..26 integer y, 27..35 fractional x, 36..44 fractional y, 45..53 fractional
 // cost, 54..69 final x per 4x4 block, 70..85 final y, 86 P picture, 87 J_I4,
-// 88..103 intra 4x4 search modes in raster order
+// 88..103 intra 4x4 search modes in raster order, 104 refresh column,
+// 105 forced by rate control
 void md_picture_mb(int frame, int index, int *record) {
   const pav_model::FrameResult &result = sequence.frames[size_t(frame)];
   const pav_model::MbRecord    &mb     = result.macroblocks[size_t(index)];
@@ -374,6 +394,9 @@ void md_picture_mb(int frame, int index, int *record) {
   record[86] = result.type == pav_model::FrameType::P;
   record[87] = int(mb.intra4_cost);
   for (int block = 0; block < 16; block++) record[88 + block] = mb.intra4_modes[block];
+  const int width_mbs = (sequence.job.width + 15) / 16;
+  record[104]         = index % width_mbs == sequence.refresh_columns[size_t(frame)];
+  record[105]         = mb.forced;
 }
 
 // SADs of the real inter prediction at a vector, as the transform reports them

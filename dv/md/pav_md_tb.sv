@@ -23,10 +23,11 @@ module pav_md_tb;
   localparam int LIMIT_Y = 128;
   localparam int TYPES = 8;
   localparam int SEQUENCES = 4;
+  localparam int RATE_SEQUENCES = 2;
   localparam int SEQUENCE_FRAMES = 3;
 
   // Fields of a model macroblock record
-  localparam int RECORD_FIELDS = 104;
+  localparam int RECORD_FIELDS = 106;
   localparam int REC_TYPE = 0;
   localparam int REC_EARLY_SKIP = 1;
   localparam int REC_SKIP_X = 2;
@@ -46,6 +47,8 @@ module pav_md_tb;
   localparam int REC_P_PICTURE = 86;
   localparam int REC_INTRA4_COST = 87;
   localparam int REC_INTRA4_MODES = 88;
+  localparam int REC_REFRESH = 104;
+  localparam int REC_FORCED = 105;
 
   // ---------------------------------------------------------------------------
   // Reference model
@@ -77,6 +80,9 @@ module pav_md_tb;
     input int mb_y,
     input int p_picture,
     input int early_skip,
+    input int force_intra,
+    input int forced,
+    output int forced_intra16,
     input int qp,
     input int fractional_x[9],
     input int fractional_y[9],
@@ -112,7 +118,8 @@ module pav_md_tb;
     input int qp_p,
     input int skip_threshold,
     input int skip_threshold_chroma,
-    input int ipcm_limit
+    input int ipcm_limit,
+    input int tight_rate
   );
 
   import "DPI-C" function void md_picture_mb(
@@ -198,6 +205,12 @@ module pav_md_tb;
   int          records           [MAX_MBS] [RECORD_FIELDS];
   int          aborts;
   int          early_aborts;
+  int          forced_skips;
+  int          forced_intra16s;
+  int          forced_over_limit;
+  int          model_forced_skips;
+  int          model_forced_intra16s;
+  int          model_refresh_intra;
 
   function automatic void fail(input string what);
     errors++;
@@ -325,6 +338,9 @@ module pav_md_tb;
         // Early skip or a searched result
         result.early_skip = picture_mode ?
             records[m][REC_EARLY_SKIP] != 0 : ($urandom_range(0, 9) < 3);
+        result.force_intra = picture_mode ? records[m][REC_REFRESH] != 0 :
+            ($urandom_range(0, 9) == 0);
+        if (result.force_intra) result.early_skip = 1'b0;
         for (int part = 0; part < PARTITIONS; part++) begin
           result.vectors[part] = result.early_skip ? skip.skip_vector : random_vector(1'b1);
           result.sads[part]    = SAD_W'($urandom());
@@ -334,6 +350,7 @@ module pav_md_tb;
           end
         end
       end
+      result.forced  = picture_mode ? records[m][REC_FORCED] != 0 : ($urandom_range(0, 9) == 0);
       ime_results[m] = result;
       s1_done        = m + 1;
     end
@@ -376,6 +393,7 @@ module pav_md_tb;
       int            length;
       bit            final_intra;
       int            settled_type;
+      int            forced_intra16;
       int            base;
       fme_result_t   fme;
       intra_result_t intra;
@@ -457,7 +475,8 @@ module pav_md_tb;
       s2_out.intra[n%2]  = intra;
 
       md_model_decide(column, row, int'(p_picture), int'(ime_results[n].early_skip),
-                      int'(ime_results[n].qp), fractional_x, fractional_y, type_costs, intra16_satd,
+                      int'(ime_results[n].force_intra), int'(ime_results[n].forced),
+                      forced_intra16, int'(ime_results[n].qp), fractional_x, fractional_y, type_costs, intra16_satd,
                       intra4_cost, expected_type, quadrant_x, quadrant_y, mvd_x, mvd_y, predictor_x, predictor_y,
                       skip_x, skip_y);
 
@@ -468,8 +487,10 @@ module pav_md_tb;
       stage.start = 1'b0;
 
       // S1 of n + 2 may overwrite the entry once S3 has started
-      ime_out.entry[n%2].early_skip = !ime_results[n].early_skip;
-      ime_out.entry[n%2].qp         = ime_results[n].qp ^ QP_W'(1);
+      ime_out.entry[n%2].early_skip  = !ime_results[n].early_skip;
+      ime_out.entry[n%2].force_intra = !ime_results[n].force_intra;
+      ime_out.entry[n%2].forced      = !ime_results[n].forced;
+      ime_out.entry[n%2].qp          = ime_results[n].qp ^ QP_W'(1);
 
       waited = 0;
       while (!decision.valid && waited < WAIT_LIMIT) begin
@@ -538,6 +559,12 @@ module pav_md_tb;
       if (seen.intra4_modes != ((expected_type == int'(MB_I_4X4)) ? intra.intra4_modes : '0)) begin
         fail($sformatf("macroblock %0d intra 4x4 modes", n));
       end
+      if (int'(seen.forced_intra16) != forced_intra16) begin
+        fail($sformatf("macroblock %0d forced intra 16x16 flag %0d, expected %0d", n,
+                       seen.forced_intra16, forced_intra16));
+      end
+      if (ime_results[n].forced && forced_intra16 == 0) forced_skips++;
+      if (forced_intra16 != 0) forced_intra16s++;
 
       // Consumers and reports, the length possibly ahead of MC
       mc_delay = $urandom_range(0, 6);
@@ -576,7 +603,9 @@ module pav_md_tb;
               sad_fallbacks++;
             end
           end else begin
-            if (length > int'(frame.cfg.coding.ipcm_limit)) begin
+            if (forced_intra16 != 0 && length > int'(frame.cfg.coding.ipcm_limit)) begin
+              forced_over_limit++;
+            end else if (length > int'(frame.cfg.coding.ipcm_limit)) begin
               settled_type = int'(MB_I_PCM);
               pcm_fallbacks++;
             end else if (length == 0) begin
@@ -623,7 +652,7 @@ module pav_md_tb;
             if (sad_luma < 0) sad_luma = 0;
             if (sad_cb < 0) sad_cb = 0;
             if (sad_cr < 0) sad_cr = 0;
-            sad_pass = (sad_luma < int'(frame.cfg.coding.skip_threshold)) &&
+            sad_pass = ime_results[n].forced || (sad_luma < int'(frame.cfg.coding.skip_threshold)) &&
                 (sad_cb < int'(frame.cfg.coding.skip_threshold_chroma)) &&
                 (sad_cr < int'(frame.cfg.coding.skip_threshold_chroma));
             decision.skip_sad_luma = SAD_W'(sad_luma);
@@ -677,6 +706,13 @@ module pav_md_tb;
                  ));
           end
         end
+        if ((records[n][REC_FORCED] != 0 && settled_type == int'(MB_I_16X16)) !=
+            (forced_intra16 != 0)) begin
+          fail($sformatf("macroblock %0d of the coded picture, forced intra 16x16 flag", n));
+        end
+        if (records[n][REC_FORCED] != 0 && settled_type == int'(MB_P_SKIP)) model_forced_skips++;
+        if (records[n][REC_FORCED] != 0 && settled_type == int'(MB_I_16X16)) model_forced_intra16s++;
+        if (records[n][REC_REFRESH] != 0) model_refresh_intra++;
         model_macroblocks++;
         model_type_count[settled_type]++;
         if (ime_results[n].early_skip) model_early_skips++;
@@ -817,6 +853,7 @@ module pav_md_tb;
     int            predictor_y;
     int            skip_x;
     int            skip_y;
+    int            forced_intra16;
     fme_result_t   fme;
     intra_result_t intra;
 
@@ -837,7 +874,7 @@ module pav_md_tb;
     ime_out.entry[0]   = ime_results[0];
     s2_out.fme[0]      = fme;
     s2_out.intra[0]    = intra;
-    md_model_decide(0, 0, 1, 0, 28, fractional_x, fractional_y, type_costs, intra16_satd,
+    md_model_decide(0, 0, 1, 0, 0, 0, forced_intra16, 28, fractional_x, fractional_y, type_costs, intra16_satd,
                     intra4_cost, expected, quadrant_x, quadrant_y, mvd_x, mvd_y, predictor_x,
                     predictor_y, skip_x, skip_y);
 
@@ -959,7 +996,9 @@ module pav_md_tb;
 
     // Pictures coded by the model
     picture_mode = 1'b1;
-    for (int coded = 0; coded < SEQUENCES; coded++) begin
+    // The last ones under CBR with a tight CPB, where rate control forces
+    // macroblocks
+    for (int coded = 0; coded < SEQUENCES + RATE_SEQUENCES; coded++) begin
       int width;
       int height;
       int threshold;
@@ -973,7 +1012,8 @@ module pav_md_tb;
       threshold_chroma = $urandom_range(60, 300);
       limit            = $urandom_range(300, 3200);
       md_picture_encode($urandom(), width, height, SEQUENCE_FRAMES, SEARCH_RANGE_X, $urandom_range(
-                        12, 44), $urandom_range(12, 44), threshold, threshold_chroma, limit);
+                        12, 44), $urandom_range(12, 44), threshold, threshold_chroma, limit,
+                        int'(coded >= SEQUENCES));
       width_mbs  = (width + 15) / 16;
       height_mbs = (height + 15) / 16;
       mb_count   = width_mbs * height_mbs;
@@ -1011,6 +1051,15 @@ module pav_md_tb;
         early_aborts == 0) begin
       fail("a fallback or an abort never occurred");
     end
+    if (forced_skips == 0 || forced_intra16s == 0 || forced_over_limit == 0) begin
+      fail("no forced P_Skip, forced intra 16x16, or forced intra 16x16 over the I_PCM limit");
+    end
+    if (model_forced_skips == 0 || model_forced_intra16s == 0 || model_refresh_intra == 0) begin
+      fail("the coded pictures hold no forced P_Skip, forced intra 16x16 or refresh column");
+    end
+    $display("forced: P_Skip %0d, intra 16x16 %0d (%0d over the I_PCM limit); coded pictures: P_Skip %0d, intra 16x16 %0d, refresh column %0d",
+             forced_skips, forced_intra16s, forced_over_limit, model_forced_skips,
+             model_forced_intra16s, model_refresh_intra);
     $display(
         "types %0d %0d %0d %0d %0d %0d %0d %0d, skip answers %0d, fallbacks %0d %0d %0d, aborts %0d %0d",
         type_count[0], type_count[1], type_count[2], type_count[3], type_count[4], type_count[5],

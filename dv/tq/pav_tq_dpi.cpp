@@ -26,7 +26,8 @@ constexpr int kWordCrDc      = 18;
 constexpr int kWordCbAc      = 19;
 constexpr int kWordCrAc      = 23;
 
-enum MbKind { kInter = 0, kIntra16 = 1, kPcm = 2, kSkip = 3, kIntra4 = 4 };
+// kForced is intra 16x16 forced by the frame bit limit, coded with every level 0
+enum MbKind { kInter = 0, kIntra16 = 1, kPcm = 2, kSkip = 3, kIntra4 = 4, kForced = 5 };
 
 int coding_index(int block_x, int block_y) {
   return 8 * (block_y >> 1) + 4 * (block_x >> 1) + 2 * (block_y & 1) + (block_x & 1);
@@ -67,8 +68,8 @@ void store_block(const Plane &plane, int block_x, int block_y, const int32_t sca
 // -----------------------------------------------------------------------------
 // Chroma component, DC path for every coded macroblock type
 // -----------------------------------------------------------------------------
-void code_chroma(const Plane &plane, int qpc, bool intra, bool clip, int32_t *dc_word,
-                 int32_t *ac_words) {
+void code_chroma(const Plane &plane, int qpc, bool intra, bool clip, bool zero_levels,
+                 int32_t *dc_word, int32_t *ac_words) {
   int32_t dc_coef[4];
   int32_t ac_level[4][16];
   for (int block = 0; block < 4; block++) {
@@ -79,6 +80,8 @@ void code_chroma(const Plane &plane, int qpc, bool intra, bool clip, int32_t *dc
     dc_coef[block]     = coef[0];
     ac_level[block][0] = 0;
     for (int k = 1; k < 16; k++) ac_level[block][k] = finish_level(quantize_ac(coef[k], qpc, k, intra), clip);
+    if (zero_levels)
+      for (auto &level : ac_level[block]) level = 0;
   }
 
   int32_t transformed[4];
@@ -86,6 +89,8 @@ void code_chroma(const Plane &plane, int qpc, bool intra, bool clip, int32_t *dc
   int32_t dc_scaled[4];
   forward_hadamard_2x2(dc_coef, transformed);
   for (int k = 0; k < 4; k++) dc_level[k] = finish_level(quantize_chroma_dc(transformed[k], qpc, intra), clip);
+  if (zero_levels)
+    for (auto &level : dc_level) level = 0;
   dequant_chroma_dc(dc_level, qpc, dc_scaled);
 
   for (int k = 0; k < 4; k++) dc_word[k] = dc_level[k];
@@ -219,6 +224,8 @@ void tq_ref_intra_pred(int intra16_mode, int chroma_mode, int avail_top, int ava
 }
 
 // Levels and reconstruction of one macroblock from its source and prediction.
+// A forced macroblock is quantized as intra 16x16 and its levels are then set
+// to 0, as the model's transform does for the forced modes of rate control.
 void tq_ref_mb(int kind, int qp, int chroma_offset, int clip, const uint8_t *source,
                const uint8_t *prediction, uint8_t *recon, int *levels) {
   std::memset(levels, 0, sizeof(int) * 27 * kWordLevels);
@@ -233,7 +240,8 @@ void tq_ref_mb(int kind, int qp, int chroma_offset, int clip, const uint8_t *sou
     return;
   }
 
-  const bool intra = (kind == kIntra16) || (kind == kIntra4);
+  const bool intra = (kind == kIntra16) || (kind == kIntra4) || (kind == kForced);
+  const bool zero  = (kind == kForced);
   const bool cavlc = (clip != 0);
   int32_t   *words = reinterpret_cast<int32_t *>(levels);
 
@@ -251,12 +259,16 @@ void tq_ref_mb(int kind, int qp, int chroma_offset, int clip, const uint8_t *sou
       dc_coef[block]     = coef[0];
       ac_level[block][0] = 0;
       for (int k = 1; k < 16; k++) ac_level[block][k] = finish_level(quantize_ac(coef[k], qp, k, true), cavlc);
+      if (zero)
+        for (auto &level : ac_level[block]) level = 0;
     }
     int32_t transformed[16];
     int32_t dc_level[16];
     int32_t dc_scaled[16];
     forward_hadamard_4x4(dc_coef, transformed);
     for (int k = 0; k < 16; k++) dc_level[k] = finish_level(quantize_luma_dc(transformed[k], qp, true), cavlc);
+    if (zero)
+      for (auto &level : dc_level) level = 0;
     dequant_luma_dc(dc_level, qp, dc_scaled);
     for (int scan = 0; scan < 16; scan++) words[kWordLumaDc * kWordLevels + scan] = dc_level[zigzag_4x4[scan]];
     for (int block = 0; block < 16; block++) {
@@ -288,7 +300,7 @@ void tq_ref_mb(int kind, int qp, int chroma_offset, int clip, const uint8_t *sou
   for (int comp = 0; comp < 2; comp++) {
     const int offset = kLumaSamples + comp * kChromaSamples;
     Plane     plane{source + offset, prediction + offset, recon + offset, 8};
-    code_chroma(plane, qpc, intra, cavlc, words + (comp ? kWordCrDc : kWordCbDc) * kWordLevels,
+    code_chroma(plane, qpc, intra, cavlc, zero, words + (comp ? kWordCrDc : kWordCbDc) * kWordLevels,
                 words + (comp ? kWordCrAc : kWordCbAc) * kWordLevels);
   }
 }

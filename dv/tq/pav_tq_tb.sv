@@ -28,10 +28,11 @@ module pav_tq_tb;
     KIND_INTRA16 = 1,
     KIND_PCM     = 2,
     KIND_SKIP    = 3,
-    KIND_INTRA4  = 4
+    KIND_INTRA4  = 4,
+    KIND_FORCED  = 5
   } kind_e;
 
-  localparam int KINDS = 5;
+  localparam int KINDS = 6;
 
   // ---------------------------------------------------------------------------
   // Reference model kernels
@@ -487,6 +488,8 @@ module pav_tq_tb;
   int clipped_levels;
   int large_levels;
   int kind_qp_counter    [KINDS] [ 2];
+  int forced_seen        [2];
+  int forced_would_code;
 
   task automatic run_mb(input int mb_x, input int mb_y, input kind_e kind_in, input int qp,
                         input int chroma_offset, input bit cavlc, input int abort_after);
@@ -520,8 +523,11 @@ module pav_tq_tb;
     int                 modes4         [      16];
     byte unsigned       luma_edge      [      37];
     bit                 avail_top_right;
+    bit                 forced;
 
-    kind       = kind_in;
+    // A forced macroblock is intra 16x16 apart from its levels and QP
+    forced     = (kind_in == KIND_FORCED);
+    kind       = forced ? KIND_INTRA16 : kind_in;
     recoded    = 1'b0;
     coded      = 1'b0;
     avail_top  = (mb_y > 0);
@@ -600,6 +606,7 @@ module pav_tq_tb;
       default:      decided.mb_type = mb_type_e'($urandom_range(int'(MB_P_16X16), int'(MB_P_8X8)));
     endcase
     decided.intra = (kind == KIND_INTRA16) || (kind == KIND_INTRA4) || (kind == KIND_PCM);
+    decided.forced_intra16 = forced;
     unique case (decided.mb_type)
       MB_P_16X16, MB_P_SKIP: parts = 1;
       MB_P_8X8:              parts = 4;
@@ -712,7 +719,19 @@ module pav_tq_tb;
     end
 
     // Expected results
-    tq_ref_mb(int'(kind), qp, chroma_offset, int'(cavlc), source, prediction, expected, levels);
+    if (forced) begin
+      tq_ref_mb(int'(KIND_INTRA16), qp, chroma_offset, int'(cavlc), source, prediction, expected,
+                levels);
+      for (int k = 0; k < WORDS * 16; k++) begin
+        if (levels[k] != 0) begin
+          forced_would_code++;
+          break;
+        end
+      end
+      forced_seen[cavlc]++;
+    end
+    tq_ref_mb(int'(forced ? KIND_FORCED : kind), qp, chroma_offset, int'(cavlc), source, prediction,
+              expected, levels);
     if (kind == KIND_INTRA4) begin
       tq_ref_intra4_luma(qp, int'(cavlc), modes4, int'(avail_top), int'(avail_left),
                          int'(avail_top_right), luma_edge, source, expected, levels);
@@ -738,7 +757,7 @@ module pav_tq_tb;
       end
       cbp_any = 0;
       for (int word = SYN_LUMA_AC0; word < WORDS; word++) cbp_any |= int'(word_nonzero(levels, word));
-      delta = qp - qp_pred;
+      delta = forced ? 0 : qp - qp_pred;
       if (delta > 25) delta -= 52;
       if (delta < -26) delta += 52;
       if (cavlc) begin
@@ -778,7 +797,7 @@ module pav_tq_tb;
         decided.mb_type = MB_P_SKIP;
         final_kind = KIND_SKIP;
         length_zero_seen++;
-      end else if (expected_length > limit) begin
+      end else if (!forced && expected_length > limit) begin
         decided.mb_type = MB_I_PCM;
         decided.vectors = '0;
         decided.intra   = 1'b1;
@@ -818,8 +837,8 @@ module pav_tq_tb;
       if (recoded && int'(cycle - start_cycle) > max_recode)
         max_recode = int'(cycle - start_cycle);
     end
-    mb_count[kind]++;
-    if (coded_kind == KIND_INTRA16) qp_seen_intra[cavlc][qp]++;
+    mb_count[forced ? KIND_FORCED : kind]++;
+    if (coded_kind == KIND_INTRA16 && !forced) qp_seen_intra[cavlc][qp]++;
     if (coded_kind == KIND_INTER) qp_seen_inter[cavlc][qp]++;
     if (coded_kind == KIND_INTRA4) qp_seen_intra4[cavlc][qp]++;
     @(posedge clk);
@@ -829,6 +848,8 @@ module pav_tq_tb;
       logic [ROW_W-1:0] want;
       want = pack_row(expected, row);
       checks++;
+      // A P_Skip candidate writes its prediction rows on arrival, and a
+      // rejected one writes its coded rows over them
       if (got_row_count[row] != 1 + int'(recoded)) begin
         fail($sformatf("mb %0d row %0d written %0d times", mb_index, row, got_row_count[row]));
       end else if (got_rows[row] !== want) begin
@@ -902,8 +923,8 @@ module pav_tq_tb;
     end
     delta_present = (kind == KIND_INTRA16) ||
         ((kind == KIND_INTER || kind == KIND_INTRA4) && (cbp_luma != 0 || cbp_chroma != 0));
-    qp_final = delta_present ? qp : qp_pred;
-    expected_delta = delta_present ? qp - qp_pred : 0;
+    qp_final = (delta_present && !forced) ? qp : qp_pred;
+    expected_delta = qp_final - qp_pred;
     if (expected_delta > 25) expected_delta -= 52;
     if (expected_delta < -26) expected_delta += 52;
     qp_pred = qp_final;
@@ -1072,7 +1093,10 @@ module pav_tq_tb;
         draw     = $urandom_range(0, 99);
         if (fast_mode || abort_mb >= 0)
           kind = (draw < 35) ? KIND_INTRA16 : (draw < 70) ? KIND_INTRA4 : KIND_INTER;
-        else if (intra_picture) kind = (draw < 46) ? KIND_INTRA16 : (draw < 92) ? KIND_INTRA4 : KIND_PCM;
+        else if (intra_picture)
+          kind = (draw < 42) ? KIND_INTRA16 : (draw < 84) ? KIND_INTRA4 : (draw < 92) ? KIND_PCM :
+              KIND_FORCED;
+        else if (draw < 5) kind = KIND_FORCED;
         else if (draw < 14) kind = KIND_INTRA16;
         else if (draw < 28) kind = KIND_INTRA4;
         else if (draw < 75) kind = KIND_INTER;
@@ -1114,6 +1138,8 @@ module pav_tq_tb;
     interrupt_by_reset = 1'b0;
     clipped_levels     = 0;
     large_levels       = 0;
+    forced_seen        = '{0, 0};
+    forced_would_code  = 0;
     lengths_checked    = 0;
     cabac_lengths_checked = 0;
     cabac_length_max   = 0;
@@ -1216,9 +1242,14 @@ module pav_tq_tb;
     if (cabac_last_checked == 0) fail("no CABAC bound of a last macroblock checked");
     if (cabac_intra4_checked == 0) fail("no CABAC bound of an intra 4x4 macroblock checked");
     if (resets == 0) fail("no reset in mid-macroblock");
-    $display("  macroblocks: inter %0d, intra 16x16 %0d, intra 4x4 %0d, I_PCM %0d, P_Skip %0d; %0d checks",
+    if (forced_seen[0] == 0 || forced_seen[1] == 0)
+      fail("no forced intra macroblock under both entropy modes");
+    if (forced_would_code == 0) fail("no forced intra macroblock with levels to drop");
+    $display("  macroblocks: inter %0d, intra 16x16 %0d, intra 4x4 %0d, I_PCM %0d, P_Skip %0d, forced intra %0d; %0d checks",
              mb_count[KIND_INTER], mb_count[KIND_INTRA16], mb_count[KIND_INTRA4], mb_count[KIND_PCM],
-             mb_count[KIND_SKIP], checks);
+             mb_count[KIND_SKIP], mb_count[KIND_FORCED], checks);
+    $display("  forced intra under CAVLC %0d, CABAC %0d, with levels to drop %0d", forced_seen[1],
+             forced_seen[0], forced_would_code);
     $display("  intra 4x4 modes %p, modes 3 and 7 without and with top-right %p, top-row modes reads %0d",
              modes4_seen, top_right_missing, modes_reads_checked);
     $display("  line buffer reads checked: %0d, QPs never used: %0d, aborts: %0d, resets: %0d",

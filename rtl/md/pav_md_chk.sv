@@ -148,6 +148,10 @@ module pav_md_chk
       redecision_type inside {MB_P_SKIP, MB_P_16X16});
   a_redecide_after_length :
   assert property (redecide_valid && length_pending |-> redecision_type != MB_P_SKIP || skip_allowed);
+  a_forced_intra16_type :
+  assert property (valid && decision.forced_intra16 |-> decision.mb_type == MB_I_16X16);
+  a_forced_never_pcm :
+  assert property (redecide_valid && decision.forced_intra16 |-> redecision_type == MB_I_16X16);
 
   a_report_expected :
   assert property (skip_sad_valid || length_valid |-> report_window);

@@ -17,8 +17,8 @@
 //     A P_L0_16x16 decision at the exact skip vector (skip_allowed) whose
 //     coded_block_pattern is 0 is reported with length 0. Mode decision
 //     answers with one redecide_valid pulse, which settles the macroblock:
-//     I_PCM when the length is over the limit, P_Skip for length 0,
-//     otherwise the decision unchanged.
+//     I_PCM when the length is over the limit and the macroblock is not
+//     forced, P_Skip for length 0, otherwise the decision unchanged.
 //  4. The redecision stays on its port until the next one. Reports may come
 //     before valid has fallen. Stage done follows the settled decision and
 //     the two line buffer writes, once valid has fallen.
@@ -45,7 +45,7 @@ module pav_md_decide
     output logic                       slot,
     input  logic                       early_skip,
     input  logic                       force_intra,  // refresh column of rate control
-    input  logic                       forced,       // frame bit limit: P_Skip in a P picture
+    input  logic                       forced,       // frame bit limit of rate control
     input  logic          [  QP_W-1:0] qp,
     input  fme_result_t                fme_entry,
     input  intra16_mode_e              intra16_mode,
@@ -215,15 +215,25 @@ module pav_md_decide
   mv_t [3:0] part_vectors;
   logic [PART_COUNT_W-1:0] part_count;
   logic [1:0] part_index;
+  logic forced_intra16;
+  logic forced_intra16_choice;
+
+  // Forced macroblocks that must be intra, the others are P_Skip
+  assign forced_intra16_choice = forced && (!p_picture || force_intra);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mb_type    <= MB_I_16X16;
-      part_count <= '0;
+      mb_type        <= MB_I_16X16;
+      part_count     <= '0;
+      forced_intra16 <= 1'b0;
     end else if (state == S_CHOOSE) begin
-      part_vectors <= '0;
-      if (!p_picture || force_intra) begin
-        mb_type    <= (intra4_wins && !forced) ? MB_I_4X4 : MB_I_16X16;
+      part_vectors   <= '0;
+      forced_intra16 <= forced_intra16_choice;
+      if (forced_intra16_choice) begin
+        mb_type    <= MB_I_16X16;
+        part_count <= '0;
+      end else if (!p_picture || force_intra) begin
+        mb_type    <= intra4_wins ? MB_I_4X4 : MB_I_16X16;
         part_count <= '0;
       end else if (early_skip || forced) begin
         mb_type         <= MB_P_SKIP;
@@ -527,12 +537,13 @@ module pav_md_decide
   // Decision and redecision
   // ---------------------------------------------------------------------------
   always_comb begin
-    formed              = '0;
-    formed.mb_type      = mb_type;
-    formed.intra16_mode = intra16_mode;
-    formed.chroma_mode  = chroma_mode;
-    formed.qp           = qp;
-    formed.intra        = (mb_type == MB_I_16X16) || (mb_type == MB_I_4X4);
+    formed                = '0;
+    formed.mb_type        = mb_type;
+    formed.intra16_mode   = intra16_mode;
+    formed.chroma_mode    = chroma_mode;
+    formed.qp             = qp;
+    formed.intra          = (mb_type == MB_I_16X16) || (mb_type == MB_I_4X4);
+    formed.forced_intra16 = forced_intra16;
     if (mb_type == MB_I_4X4) begin
       formed.intra4_modes = intra4_modes;
     end
@@ -547,7 +558,7 @@ module pav_md_decide
           (skip_sad_cb < skip_threshold_chroma) && (skip_sad_cr < skip_threshold_chroma));
     end
     if (state == S_REPORT && length_valid) begin
-      over_limit  <= length_bits > ipcm_limit;
+      over_limit  <= !forced_intra16 && (length_bits > ipcm_limit);
       zero_length <= length_bits == '0;
     end
   end

@@ -306,6 +306,7 @@ module pav_tq
       .rst_n            (dp_rst_n),
       .mb_intra         (is_intra),
       .mb_clip          (clip_levels),
+      .mb_zero_levels   (decided.forced_intra16),
       .qp_luma          (qp_luma_split),
       .qp_chroma        (qp_chroma_split),
       .luma_dc_enable   (is_intra16),

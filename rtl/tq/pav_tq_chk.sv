@@ -54,7 +54,9 @@ module pav_tq_chk (
     input logic [5:0] inflight,
     input logic       issue_valid,
     input logic [1:0] retired,
-    input logic       qp_settled
+    input logic       qp_settled,
+    input logic       forced_intra16,
+    input logic       header_bare
 );
 
   default clocking cb @(posedge clk);
@@ -80,6 +82,9 @@ module pav_tq_chk (
   a_answer_kind:   assert property (take_redecision && !skip_answer |-> answer_kind_ok);
   a_length_pulse:  assert property (length_valid |=> !length_valid);
   a_length_zero:   assert property (length_valid && length_zero |-> zero_allowed);
+
+  // A forced intra macroblock codes no level and no QP change
+  a_forced_bare:   assert property (hdr_valid && forced_intra16 |-> header_bare);
 
   a_modes_answer:  assert property (modes_req && modes_ready |=> modes_resp);
   a_modes_asked:   assert property (modes_resp |-> $past(modes_req && modes_ready));
@@ -173,6 +178,10 @@ bind pav_tq pav_tq_chk u_chk (
   .retired         (u_datapath.retired),
   .qp_settled      ((qp_chroma == pav_tq_pkg::chroma_qp(qp_luma, chroma_offset))
                     && (qp_luma_split == pav_tq_pkg::qp_split(qp_luma))
-                    && (qp_chroma_split == pav_tq_pkg::qp_split(qp_chroma)))
+                    && (qp_chroma_split == pav_tq_pkg::qp_split(qp_chroma))),
+  .forced_intra16  (decided.forced_intra16),
+  .header_bare     ((syntax.hdr.cbp_luma == '0) && (syntax.hdr.cbp_chroma == '0)
+                    && !syntax.hdr.luma_dc_coded && syntax.hdr.qp_delta_present
+                    && (syntax.hdr.qp_delta == '0) && (syntax.coded_words == '0))
 );
 // verilog_format: on

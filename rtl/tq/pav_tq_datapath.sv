@@ -12,6 +12,7 @@ module pav_tq_datapath
     // Macroblock settings, stable through the macroblock
     input logic      mb_intra,
     input logic      mb_clip,
+    input logic      mb_zero_levels,
     input qp_split_t qp_luma,
     input qp_split_t qp_chroma,
     input logic      luma_dc_enable,
@@ -375,6 +376,7 @@ module pav_tq_datapath
       .in_qp    (quant_in_qp),
       .in_intra (mb_intra),
       .in_clip  (mb_clip),
+      .in_zero  (mb_zero_levels),
       .in_coef  (quant_in_coef),
       .out_valid(level_valid),
       .out_tag  (level_tag_bits),

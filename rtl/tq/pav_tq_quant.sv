@@ -16,6 +16,7 @@ module pav_tq_quant
     input  qp_split_t                  in_qp,
     input  logic                       in_intra,
     input  logic                       in_clip,
+    input  logic                       in_zero,
     input  logic signed [DC_SUM_W-1:0] in_coef  [BLOCK_SIZE],
     output logic                       out_valid,
     output logic        [   TAG_W-1:0] out_tag,
@@ -92,6 +93,9 @@ module pav_tq_quant
   // ---------------------------------------------------------------------------
   // Magnitude and multiplier selection
   // ---------------------------------------------------------------------------
+  // A forced intra macroblock is quantized with a multiplier of 0. Every
+  // rounding offset is below 2^qbits, so every level comes out 0, and the
+  // select stays off the coefficient path.
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int index = 0; index < BLOCK_SIZE; index++) begin
@@ -99,7 +103,8 @@ module pav_tq_quant
         negative = in_coef[index][DC_SUM_W-1];
         abs_negative[index]  <= negative;
         abs_magnitude[index] <= negative ? MAG_W'(-in_coef[index]) : MAG_W'(in_coef[index]);
-        abs_mf[index]        <= quant_mf(qp_mod, is_dc ? CLASS_A : coef_class(index[2], index[0]));
+        abs_mf[index]        <= in_zero ? '0 :
+            quant_mf(qp_mod, is_dc ? CLASS_A : coef_class(index[2], index[0]));
       end
       abs_control <= in_control;
       abs_offset  <= in_offset;

@@ -191,7 +191,7 @@ module pav_tq_record
 
     qp_delta_present = (decided.mb_type != pav_pkg::MB_P_SKIP) && (decided.mb_type != pav_pkg::MB_I_PCM)
         && (is_intra16 || (cbp_luma != '0) || (cbp_chroma != '0));
-    qp_final = qp_delta_present ? decided.qp : qp_pred;
+    qp_final = (qp_delta_present && !decided.forced_intra16) ? decided.qp : qp_pred;
     qp_difference = $signed({1'b0, decided.qp}) - $signed({1'b0, qp_pred});
     if (qp_difference > pav_pkg::QP_DELTA_W'(DELTA_MAX)) begin
       qp_delta = qp_difference - pav_pkg::QP_DELTA_W'(QP_RANGE);
@@ -200,7 +200,9 @@ module pav_tq_record
     end else begin
       qp_delta = qp_difference;
     end
-    if (!qp_delta_present) begin
+    // A forced intra macroblock keeps QP_Y,PRED and codes mb_qp_delta 0. The
+    // flag clears the delta after the wrap, off the path to the length report.
+    if (!qp_delta_present || decided.forced_intra16) begin
       qp_delta = '0;
     end
 
