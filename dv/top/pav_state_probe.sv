@@ -42,6 +42,6 @@ bind pav_tq pav_state_probe #(
 ) u_state_probe (
     .clk   (clk),
     .rst_n (rst_n),
-    .state (state),
+    .state (u_seq.state),
     .enable(gate_enable)
 );

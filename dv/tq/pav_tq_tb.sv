@@ -524,9 +524,11 @@ module pav_tq_tb;
     byte unsigned       luma_edge      [      37];
     bit                 avail_top_right;
     bit                 forced;
+    bit                 skip_rejected;
 
     // A forced macroblock is intra 16x16 apart from its levels and QP
     forced     = (kind_in == KIND_FORCED);
+    skip_rejected = 1'b0;
     kind       = forced ? KIND_INTRA16 : kind_in;
     recoded    = 1'b0;
     coded      = 1'b0;
@@ -707,7 +709,8 @@ module pav_tq_tb;
              sad[2]
              ));
       end
-      if ($urandom_range(0, 1) == 0) begin
+      skip_rejected = ($urandom_range(0, 1) == 0);
+      if (skip_rejected) begin
         kind = KIND_INTER;
         decided.mb_type = MB_P_16X16;
       end
@@ -850,7 +853,7 @@ module pav_tq_tb;
       checks++;
       // A P_Skip candidate writes its prediction rows on arrival, and a
       // rejected one writes its coded rows over them
-      if (got_row_count[row] != 1 + int'(recoded)) begin
+      if (got_row_count[row] != 1 + int'(recoded) + int'(skip_rejected)) begin
         fail($sformatf("mb %0d row %0d written %0d times", mb_index, row, got_row_count[row]));
       end else if (got_rows[row] !== want) begin
         fail($sformatf(

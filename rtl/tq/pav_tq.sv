@@ -103,7 +103,8 @@ module pav_tq
   logic                         length_request;
   logic                         length_done;
   logic                         pcm_active;
-  logic                         copy_active;
+  logic                         pred_copy;
+  logic                         sad_row_valid;
   logic                         outputs_quiet;
   logic                         commit;
   logic       [ROW_INDEX_W-1:0] src_row_request;
@@ -125,7 +126,6 @@ module pav_tq
       .take_redecision    (take_redecision),
       .avail_top          (avail_top),
       .last_in_row        (mb.last_in_row),
-      .mb_type            (dec_type),
       .is_intra16         (is_intra16),
       .is_intra4          (is_intra4),
       .src_req_valid      (src.req_valid),
@@ -133,6 +133,7 @@ module pav_tq
       .src_req_row        (src_row_request),
       .src_resp_valid     (src.resp_valid),
       .resp_count         (resp_count),
+      .sad_row_valid      (sad_row_valid),
       .own_line_req       (own_line_req),
       .own_line_right     (own_line_right),
       .own_line_resp_valid(own_line_resp_valid),
@@ -143,7 +144,9 @@ module pav_tq
       .line_write         (line_write),
       .finish_step        (finish_step),
       .pred_valid         (pred.valid),
+      .pred_row           (pred.row),
       .pred_ready         (pred.ready),
+      .pred_copy          (pred_copy),
       .row_count          (row_count),
       .issue_valid        (issue_valid),
       .issue_tag          (issue_tag),
@@ -158,7 +161,6 @@ module pav_tq
       .length_request     (length_request),
       .length_done        (length_done),
       .pcm_active         (pcm_active),
-      .copy_active        (copy_active),
       .outputs_quiet      (outputs_quiet),
       .commit             (commit)
   );
@@ -296,7 +298,6 @@ module pav_tq
   logic                             chroma_dc_nonzero;
   logic                             chroma_ac_nonzero;
   logic [pav_pkg::SYNTAX_WORDS-1:0] dp_coded_words;
-  logic [                ROW_W-1:0] copy_row_data;
   logic                             dp_rst_n;
 
   assign dp_rst_n = rst_n && !frame.abort;
@@ -314,6 +315,8 @@ module pav_tq
       .src_valid        (src.resp_valid && !pcm_active),
       .src_row          (resp_count[1:0]),
       .src_data         (src.resp_data),
+      .sad_row_valid    (sad_row_valid),
+      .sad_row          (resp_count),
       .pred_row_valid   (pred.ready && pred.valid),
       .pred_row         (pred.row),
       .pred_row_data    (pred.data),
@@ -329,8 +332,6 @@ module pav_tq
       .loop_recon_x     (loop_recon_x),
       .loop_recon_y     (strip_y),
       .loop_recon       (loop_recon),
-      .copy_row         (row_count),
-      .copy_row_data    (copy_row_data),
       .issue_valid      (issue_valid),
       .issue_tag        (issue_tag),
       .idle             (dp_idle),
@@ -377,9 +378,9 @@ module pav_tq
       .src_resp_valid   (src.resp_valid),
       .src_resp_data    (src.resp_data),
       .resp_count       (resp_count),
-      .copy_active      (copy_active),
-      .row_count        (row_count),
-      .copy_row_data    (copy_row_data),
+      .copy_active      (pred_copy),
+      .row_count        (pred.row),
+      .copy_row_data    (pred.data),
       .dp_row_valid     (dp_row_valid),
       .dp_row_index     (dp_row_index),
       .dp_row_data      (dp_row_data),

@@ -23,6 +23,10 @@ module pav_tq_datapath
     input logic [               1:0] src_row,
     input logic [pav_pkg::ROW_W-1:0] src_data,
 
+    // Source rows of a P_Skip candidate, in order
+    input logic                               sad_row_valid,
+    input logic [pav_pkg::MB_ROW_INDEX_W-1:0] sad_row,
+
     // Prediction buffer writes
     input  logic                                     pred_row_valid,
     input  logic       [pav_pkg::MB_ROW_INDEX_W-1:0] pred_row,
@@ -32,8 +36,6 @@ module pav_tq_datapath
     input  logic       [                        1:0] pred_block_x,
     input  logic       [                        1:0] pred_block_y,
     input  logic       [               SAMPLE_W-1:0] pred_block_data [BLOCK_SIZE],
-    input  logic       [pav_pkg::MB_ROW_INDEX_W-1:0] copy_row,
-    output logic       [         pav_pkg::ROW_W-1:0] copy_row_data,
 
     // Intra 4x4 luma blocks of the closed loop
     input logic                       loop_level_valid,
@@ -79,7 +81,6 @@ module pav_tq_datapath
   localparam int SAD_W = pav_pkg::SAD_W;
   localparam int HAD4_W = COEF_W + 4;
   localparam int HAD2_W = COEF_W + 2;
-  localparam int BLOCK_SAD_W = SAMPLE_W + 4;
   localparam int INFLIGHT_W = 6;
   localparam int CHROMA_LANES = 4;
 
@@ -123,8 +124,6 @@ module pav_tq_datapath
     end
   end
 
-  assign copy_row_data = pred_rows[copy_row];
-
   // ---------------------------------------------------------------------------
   // Residual
   // ---------------------------------------------------------------------------
@@ -155,44 +154,70 @@ module pav_tq_datapath
   end
 
   // ---------------------------------------------------------------------------
-  // SAD of measured blocks
+  // SAD of source rows
   // ---------------------------------------------------------------------------
-  logic                         block_sad_valid;
-  component_e                   block_sad_comp;
-  logic       [BLOCK_SAD_W-1:0] block_sad;
+  // A row lands in the source strip first and is measured one cycle later
+  // against its prediction row. Chroma rows hold Cb in the even bytes and Cr
+  // in the odd ones.
+  localparam int HALF_ROW = pav_pkg::ROW_W / (2 * SAMPLE_W);
+  localparam int ROW_SAD_W = SAMPLE_W + 3;
+
+  logic                                      sad_land_valid;
+  logic        [pav_pkg::MB_ROW_INDEX_W-1:0] sad_land_row;
+  logic                                      sad_diff_valid;
+  logic                                      sad_diff_chroma;
+  logic        [               SAMPLE_W-1:0] sad_diff       [2*HALF_ROW];
+  logic        [              ROW_SAD_W-1:0] sad_even;
+  logic        [              ROW_SAD_W-1:0] sad_odd;
 
   always_ff @(posedge clk) begin
-    logic [BLOCK_SAD_W-1:0] total;
-    total = '0;
-    for (int index = 0; index < BLOCK_SIZE; index++) begin
-      logic signed [  RES_W:0] wide;
-      logic        [RES_W-1:0] magnitude;
-      wide      = (RES_W + 1)'(res_value[index]);
-      magnitude = wide[RES_W] ? RES_W'(-wide) : RES_W'(wide);
-      total     = total + BLOCK_SAD_W'(magnitude);
+    if (sad_row_valid) begin
+      sad_land_row <= sad_row;
     end
-    block_sad      <= total;
-    block_sad_comp <= res_tag.comp;
+    if (sad_land_valid) begin
+      for (int index = 0; index < 2 * HALF_ROW; index++) begin
+        logic [SAMPLE_W-1:0] source;
+        logic [SAMPLE_W-1:0] prediction;
+        source = src_strip[sad_land_row[1:0]][8*index+:8];
+        if (sad_land_row[4]) begin
+          prediction = pred_rows[16+int'(sad_land_row[2:0])][8*index+:8];
+        end else begin
+          prediction = pred_rows[int'(sad_land_row[3:0])][8*index+:8];
+        end
+        sad_diff[index] <= (source > prediction) ? source - prediction : prediction - source;
+      end
+      sad_diff_chroma <= sad_land_row[4];
+    end
+  end
+
+  always_comb begin
+    sad_even = '0;
+    sad_odd  = '0;
+    for (int index = 0; index < HALF_ROW; index++) begin
+      sad_even = sad_even + ROW_SAD_W'(sad_diff[2*index]);
+      sad_odd  = sad_odd + ROW_SAD_W'(sad_diff[2*index+1]);
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      block_sad_valid <= 1'b0;
-      sad_luma        <= '0;
-      sad_cb          <= '0;
-      sad_cr          <= '0;
+      sad_land_valid <= 1'b0;
+      sad_diff_valid <= 1'b0;
+      sad_luma       <= '0;
+      sad_cb         <= '0;
+      sad_cr         <= '0;
     end else begin
-      block_sad_valid <= res_valid && (res_tag.kind == ITEM_SAD);
+      sad_land_valid <= sad_row_valid;
+      sad_diff_valid <= sad_land_valid;
       if (flags_clear) begin
         sad_luma <= '0;
         sad_cb   <= '0;
         sad_cr   <= '0;
-      end else if (block_sad_valid) begin
-        case (block_sad_comp)
-          COMP_CB: sad_cb <= sad_cb + SAD_W'(block_sad);
-          COMP_CR: sad_cr <= sad_cr + SAD_W'(block_sad);
-          default: sad_luma <= sad_luma + SAD_W'(block_sad);
-        endcase
+      end else if (sad_diff_valid && sad_diff_chroma) begin
+        sad_cb <= sad_cb + SAD_W'(sad_even);
+        sad_cr <= sad_cr + SAD_W'(sad_odd);
+      end else if (sad_diff_valid) begin
+        sad_luma <= sad_luma + SAD_W'(sad_even) + SAD_W'(sad_odd);
       end
     end
   end
@@ -709,8 +734,7 @@ module pav_tq_datapath
   logic [INFLIGHT_W-1:0] inflight;
   logic [           1:0] retired;
 
-  assign retired = 2'(fwd_valid && fwd_tag.collect_dc) + 2'(block_sad_valid) +
-      2'(recon_valid && !recon_loop);
+  assign retired = 2'(fwd_valid && fwd_tag.collect_dc) + 2'(recon_valid && !recon_loop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -720,6 +744,7 @@ module pav_tq_datapath
     end
   end
 
-  assign idle = (inflight == '0) && !emit_active && !row_valid && !words_busy;
+  assign idle = (inflight == '0) && !emit_active && !row_valid && !words_busy && !sad_land_valid &&
+      !sad_diff_valid;
 
 endmodule

@@ -222,8 +222,7 @@ package pav_tq_pkg;
   typedef enum logic [1:0] {
     ITEM_BLOCK     = 2'd0,
     ITEM_LUMA_DC   = 2'd1,
-    ITEM_CHROMA_DC = 2'd2,
-    ITEM_SAD       = 2'd3
+    ITEM_CHROMA_DC = 2'd2
   } item_kind_e;
 
   // collect_dc marks the first pass of a macroblock with DC transforms, which

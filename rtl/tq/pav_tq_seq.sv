@@ -28,7 +28,6 @@ module pav_tq_seq
     // Macroblock
     input logic              avail_top,
     input logic              last_in_row,
-    input pav_pkg::mb_type_e mb_type,
     input logic              is_intra16,
     input logic              is_intra4,
 
@@ -38,6 +37,7 @@ module pav_tq_seq
     output logic [pav_pkg::MB_ROW_INDEX_W-1:0] src_req_row,
     input  logic                               src_resp_valid,
     output logic [                        4:0] resp_count,
+    output logic                               sad_row_valid,
 
     // Line buffer and intra prediction
     output logic       own_line_req,
@@ -51,9 +51,11 @@ module pav_tq_seq
     output logic       finish_step,
 
     // Inter prediction rows
-    input  logic       pred_valid,
-    output logic       pred_ready,
-    output logic [4:0] row_count,
+    input  logic                               pred_valid,
+    input  logic [pav_pkg::MB_ROW_INDEX_W-1:0] pred_row,
+    output logic                               pred_ready,
+    output logic                               pred_copy,
+    output logic [                        4:0] row_count,
 
     // Datapath
     output logic             issue_valid,
@@ -73,7 +75,6 @@ module pav_tq_seq
     output logic length_request,
     input  logic length_done,
     output logic pcm_active,
-    output logic copy_active,
     input  logic outputs_quiet,
     output logic commit
 );
@@ -101,7 +102,6 @@ module pav_tq_seq
     ST_DRAIN,
     ST_DC,
     ST_SKIP_REPORT,
-    ST_COPY,
     ST_LENGTH,
     ST_ANSWER,
     ST_PCM,
@@ -126,6 +126,9 @@ module pav_tq_seq
   logic         strip_responses_done;
   logic         pcm_responses_done;
   logic         loop_strip;
+  logic         sad_fetch;
+  logic         sad_request;
+  logic [MB_ROWS-1:0] pred_seen;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic         skip_answer;
@@ -135,13 +138,14 @@ module pav_tq_seq
   // ---------------------------------------------------------------------------
   // Clock gate request
   // ---------------------------------------------------------------------------
-  // The gate closes while the unit only waits on mode decision or motion
-  // compensation. The skip and length reports are pulses, so the gate stays
-  // open for the edge that clears them.
+  // The gate closes while the unit only waits on mode decision, motion
+  // compensation or the source buffer. The skip and length reports and the
+  // copied prediction rows are pulses, so the gate stays open for the edge
+  // that clears them.
   always_comb begin
     case (state)
       ST_DECISION:    input_wait = !take_decision;
-      ST_PRED_WAIT:   input_wait = !pred_valid;
+      ST_PRED_WAIT:   input_wait = !pred_valid && !src_fire && !src_resp_valid && outputs_quiet;
       ST_SKIP_REPORT: input_wait = !redecide_valid && !skip_report;
       ST_ANSWER:      input_wait = !redecide_valid && !length_done;
       default:        input_wait = 1'b0;
@@ -160,10 +164,28 @@ module pav_tq_seq
   // Luma strips of an intra 4x4 macroblock go through the closed loop
   assign loop_strip = is_intra4 && (phase == PHASE_CODE) && (strip < 3'(FIRST_CHROMA_STRIP));
 
+  // A P_Skip candidate fetches its source rows in order while the prediction
+  // arrives, each row once its prediction row is in, and measures the SADs
+  // row by row.
+  assign sad_fetch     = (state == ST_PRED_WAIT) && (phase == PHASE_SAD);
+  assign sad_request   = |(pred_seen & (MB_ROWS'(1) << req_count));
+  assign sad_row_valid = sad_fetch && src_resp_valid;
+
+  always_ff @(posedge clk) begin
+    if (take_decision) begin
+      pred_seen <= '0;
+    end else if (pred_valid && pred_ready) begin
+      pred_seen <= pred_seen | (MB_ROWS'(1) << pred_row);
+    end
+  end
+
   always_comb begin
     src_req_valid = 1'b0;
     src_req_row   = ROW_INDEX_W'({strip, req_count[1:0]});
-    if (state == ST_STRIP_REQ) begin
+    if (sad_fetch) begin
+      src_req_valid = sad_request;
+      src_req_row   = ROW_INDEX_W'(req_count);
+    end else if (state == ST_STRIP_REQ) begin
       src_req_valid = 1'b1;
     end else if ((state == ST_PCM) && (req_count < 5'(MB_ROWS))) begin
       src_req_valid = 1'b1;
@@ -174,7 +196,7 @@ module pav_tq_seq
   always_comb begin
     issue_valid          = (state == ST_STRIP_ISSUE);
     issue_tag            = '0;
-    issue_tag.kind       = (phase == PHASE_SAD) ? ITEM_SAD : ITEM_BLOCK;
+    issue_tag.kind       = ITEM_BLOCK;
     issue_tag.collect_dc = (phase == PHASE_COLLECT);
     if (strip < 3'(FIRST_CHROMA_STRIP)) begin
       issue_tag.comp = COMP_LUMA;
@@ -222,6 +244,7 @@ module pav_tq_seq
               end
               default: begin
                 state <= ST_PRED_WAIT;
+                phase <= (decision_type == pav_pkg::MB_P_SKIP) ? PHASE_SAD : PHASE_COLLECT;
               end
             endcase
             req_count  <= '0;
@@ -270,17 +293,21 @@ module pav_tq_seq
         ST_PRED_WAIT: begin
           if (pred_valid) begin
             row_count <= row_count + 1'b1;
-            if (row_count == 5'(MB_ROWS - 1)) begin
-              state      <= ST_STRIP_REQ;
-              last_strip <= 3'(STRIPS - 1);
-              if (mb_type == pav_pkg::MB_P_SKIP) begin
-                phase <= PHASE_SAD;
-                strip <= '0;
-              end else begin
-                phase <= PHASE_COLLECT;
-                strip <= 3'(FIRST_CHROMA_STRIP);
-              end
+          end
+          if (src_fire) begin
+            req_count <= req_count + 1'b1;
+          end
+          if (src_resp_valid) begin
+            resp_count <= resp_count + 1'b1;
+          end
+          if (phase == PHASE_SAD) begin
+            if (pcm_responses_done) begin
+              state <= ST_DRAIN;
             end
+          end else if (pred_valid && (row_count == 5'(MB_ROWS - 1))) begin
+            state      <= ST_STRIP_REQ;
+            last_strip <= 3'(STRIPS - 1);
+            strip      <= 3'(FIRST_CHROMA_STRIP);
           end
         end
 
@@ -345,23 +372,20 @@ module pav_tq_seq
           end
         end
 
+        // The prediction rows of a P_Skip candidate went out as its
+        // reconstruction on arrival, and coded rows overwrite them otherwise.
         ST_SKIP_REPORT: begin
           if (redecide_valid) begin
             if (redecide_type == pav_pkg::MB_P_SKIP) begin
-              state     <= ST_COPY;
-              row_count <= '0;
+              state <= ST_FINISH;
             end else begin
-              state <= ST_STRIP_REQ;
-              phase <= PHASE_COLLECT;
-              strip <= 3'(FIRST_CHROMA_STRIP);
+              state      <= ST_STRIP_REQ;
+              phase      <= PHASE_COLLECT;
+              strip      <= 3'(FIRST_CHROMA_STRIP);
+              last_strip <= 3'(STRIPS - 1);
+              req_count  <= '0;
+              resp_count <= '0;
             end
-          end
-        end
-
-        ST_COPY: begin
-          row_count <= row_count + 1'b1;
-          if (row_count == 5'(MB_ROWS - 1)) begin
-            state <= ST_FINISH;
           end
         end
 
@@ -439,8 +463,8 @@ module pav_tq_seq
   assign gen_active       = (state == ST_PRED_GEN);
   assign line_write       = (state == ST_LINE_WRITE);
   assign pred_ready       = (state == ST_PRED_WAIT);
+  assign pred_copy        = sad_fetch && pred_valid;
   assign pcm_active       = (state == ST_PCM);
-  assign copy_active      = (state == ST_COPY);
   assign skip_answer      = (state == ST_SKIP_REPORT);
   assign loop_active      = (state == ST_LOOP);
   assign strip_y          = strip[1:0];
