@@ -10,6 +10,7 @@ module pav_tq_tb;
   // Settings
   // ---------------------------------------------------------------------------
   localparam int MAX_WIDTH = 352;
+  localparam int SEARCH_RANGE_X = 32;
   localparam int PIC_MBS_X = 5;
   localparam int PIC_MBS_Y = 4;
   localparam int OFFSETS = 25;
@@ -144,7 +145,8 @@ module pav_tq_tb;
   pav_mode_rd_if top_modes ();
 
   pav_tq #(
-      .MAX_WIDTH(MAX_WIDTH)
+      .MAX_WIDTH     (MAX_WIDTH),
+      .SEARCH_RANGE_X(SEARCH_RANGE_X)
   ) dut (
       .clk     (clk),
       .rst_n   (rst_n),

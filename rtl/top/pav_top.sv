@@ -322,7 +322,8 @@ module pav_top #(
   );
 
   pav_tq #(
-      .MAX_WIDTH(MAX_WIDTH)
+      .MAX_WIDTH     (MAX_WIDTH),
+      .SEARCH_RANGE_X(SEARCH_RANGE_X)
   ) u_tq (
       .clk      (clk),
       .rst_n    (rst_n),

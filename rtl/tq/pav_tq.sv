@@ -6,7 +6,9 @@
 module pav_tq
   import pav_tq_pkg::*;
 #(
-    parameter int MAX_WIDTH = 1920
+    parameter int MAX_WIDTH      = 1920,
+    // Read by the bound checker only
+    parameter int SEARCH_RANGE_X = 64
 ) (
     input logic                 clk,
     input logic                 rst_n,

@@ -3,7 +3,9 @@
 // Assertions of the transform unit, bound into pav_tq
 // -----------------------------------------------------------------------------
 
-module pav_tq_chk (
+module pav_tq_chk #(
+    parameter int SEARCH_RANGE_X = 64
+) (
     input logic       clk,
     input logic       rst_n,
     input logic       abort,
@@ -56,8 +58,27 @@ module pav_tq_chk (
     input logic [1:0] retired,
     input logic       qp_settled,
     input logic       forced_intra16,
-    input logic       header_bare
+    input logic       header_bare,
+
+    // Decision vectors
+    input logic                   decision_intra,
+    input pav_pkg::mv_t     [3:0] decision_vectors,
+
+    // Intra 4x4 loop, one block at a time
+    input logic       loop_block,
+    input logic [3:0] loop_mode,
+    input logic       loop_left,
+    input logic       loop_top,
+    input logic       loop_top_right
 );
+
+  localparam int LIMIT_X = 4 * SEARCH_RANGE_X;
+  localparam int LIMIT_Y = 4 * 32;
+
+  function automatic logic in_range(input pav_pkg::mv_t mv);
+    return (int'(mv.x) >= -LIMIT_X) && (int'(mv.x) <= LIMIT_X) &&
+        (int'(mv.y) >= -LIMIT_Y) && (int'(mv.y) <= LIMIT_Y);
+  endfunction
 
   default clocking cb @(posedge clk);
   endclocking
@@ -85,6 +106,11 @@ module pav_tq_chk (
 
   // A forced intra macroblock codes no level and no QP change
   a_forced_bare:   assert property (hdr_valid && forced_intra16 |-> header_bare);
+
+  // Inter vectors stay in the configured search range
+  a_vector_range:  assert property (tq_taken && !decision_intra |->
+    in_range(decision_vectors[0]) && in_range(decision_vectors[1]) &&
+    in_range(decision_vectors[2]) && in_range(decision_vectors[3]));
 
   a_modes_answer:  assert property (modes_req && modes_ready |=> modes_resp);
   a_modes_asked:   assert property (modes_resp |-> $past(modes_req && modes_ready));
@@ -117,12 +143,29 @@ module pav_tq_chk (
   a_loop_busy:        assert property (loop_strip |-> loop_busy);
   a_loop_start_idle:  assert property (stage_start |-> !loop_busy);
 
+  // ---------------------------------------------------------------------------
+  // Intra 4x4 loop cover points
+  // ---------------------------------------------------------------------------
+  for (genvar mode = 0; mode < 9; mode++) begin : g_loop_mode
+    c_loop_mode: cover property (loop_block && (loop_mode == 4'(mode)));
+  end
+
+  c_loop_no_left:             cover property (loop_block && !loop_left);
+  c_loop_no_top:              cover property (loop_block && !loop_top);
+  c_loop_left_only:           cover property (loop_block && loop_left && !loop_top);
+  c_loop_down_left_no_tr:     cover property (loop_block && (loop_mode == 4'd3) && !loop_top_right);
+  c_loop_down_left_tr:        cover property (loop_block && (loop_mode == 4'd3) && loop_top_right);
+  c_loop_vertical_left_no_tr: cover property (loop_block && (loop_mode == 4'd7) && !loop_top_right);
+  c_loop_vertical_left_tr:    cover property (loop_block && (loop_mode == 4'd7) && loop_top_right);
+
   // verilog_format: on
 
 endmodule
 
 // verilog_format: off
-bind pav_tq pav_tq_chk u_chk (
+bind pav_tq pav_tq_chk #(
+  .SEARCH_RANGE_X(SEARCH_RANGE_X)
+) u_chk (
   .clk             (clk),
   .rst_n           (rst_n),
   .abort           (frame.abort),
@@ -182,6 +225,13 @@ bind pav_tq pav_tq_chk u_chk (
   .forced_intra16  (decided.forced_intra16),
   .header_bare     ((syntax.hdr.cbp_luma == '0) && (syntax.hdr.cbp_chroma == '0)
                     && !syntax.hdr.luma_dc_coded && syntax.hdr.qp_delta_present
-                    && (syntax.hdr.qp_delta == '0) && (syntax.coded_words == '0))
+                    && (syntax.hdr.qp_delta == '0) && (syntax.coded_words == '0)),
+  .decision_intra  (decision.decision.intra),
+  .decision_vectors(decision.decision.vectors),
+  .loop_block      (u_loop.edge_valid),
+  .loop_mode       (u_loop.mode),
+  .loop_left       (u_loop.block_left),
+  .loop_top        (u_loop.block_top),
+  .loop_top_right  (u_loop.block_top_right)
 );
 // verilog_format: on
