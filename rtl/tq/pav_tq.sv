@@ -107,6 +107,7 @@ module pav_tq
   logic                         pcm_active;
   logic                         pred_copy;
   logic                         sad_row_valid;
+  logic                         sad_done;
   logic                         outputs_quiet;
   logic                         commit;
   logic       [ROW_INDEX_W-1:0] src_row_request;
@@ -155,6 +156,7 @@ module pav_tq
       .dp_idle            (dp_idle),
       .dc_start           (dc_start),
       .dc_done            (dc_done),
+      .sad_done           (sad_done),
       .strip_y            (strip_y),
       .loop_load          (loop_load),
       .loop_strip_start   (loop_strip_start),
@@ -352,7 +354,8 @@ module pav_tq
       .coded_words      (dp_coded_words),
       .sad_luma         (sad_luma),
       .sad_cb           (sad_cb),
-      .sad_cr           (sad_cr)
+      .sad_cr           (sad_cr),
+      .sad_done         (sad_done)
   );
 
   // ---------------------------------------------------------------------------

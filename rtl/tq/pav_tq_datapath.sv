@@ -73,7 +73,8 @@ module pav_tq_datapath
     output logic [pav_pkg::SYNTAX_WORDS-1:0] coded_words,
     output logic [       pav_pkg::SAD_W-1:0] sad_luma,
     output logic [       pav_pkg::SAD_W-1:0] sad_cb,
-    output logic [       pav_pkg::SAD_W-1:0] sad_cr
+    output logic [       pav_pkg::SAD_W-1:0] sad_cr,
+    output logic                             sad_done
 );
 
   localparam int ROW_W = pav_pkg::ROW_W;
@@ -156,37 +157,34 @@ module pav_tq_datapath
   // ---------------------------------------------------------------------------
   // SAD of source rows
   // ---------------------------------------------------------------------------
-  // A row lands in the source strip first and is measured one cycle later
-  // against its prediction row. Chroma rows hold Cb in the even bytes and Cr
-  // in the odd ones.
+  // Each row is measured as it arrives against its prediction row, which is
+  // already in. Chroma rows hold Cb in the even bytes and Cr in the odd ones.
   localparam int HALF_ROW = pav_pkg::ROW_W / (2 * SAMPLE_W);
   localparam int ROW_SAD_W = SAMPLE_W + 3;
+  localparam int LAST_ROW = MB_ROWS - 1;
 
-  logic                                      sad_land_valid;
-  logic        [pav_pkg::MB_ROW_INDEX_W-1:0] sad_land_row;
-  logic                                      sad_diff_valid;
-  logic                                      sad_diff_chroma;
-  logic        [               SAMPLE_W-1:0] sad_diff       [2*HALF_ROW];
-  logic        [              ROW_SAD_W-1:0] sad_even;
-  logic        [              ROW_SAD_W-1:0] sad_odd;
+  logic                          sad_diff_valid;
+  logic                          sad_diff_chroma;
+  logic                          sad_diff_last;
+  logic     [      SAMPLE_W-1:0] sad_diff       [2*HALF_ROW];
+  logic     [     ROW_SAD_W-1:0] sad_even;
+  logic     [     ROW_SAD_W-1:0] sad_odd;
 
   always_ff @(posedge clk) begin
     if (sad_row_valid) begin
-      sad_land_row <= sad_row;
-    end
-    if (sad_land_valid) begin
       for (int index = 0; index < 2 * HALF_ROW; index++) begin
         logic [SAMPLE_W-1:0] source;
         logic [SAMPLE_W-1:0] prediction;
-        source = src_strip[sad_land_row[1:0]][8*index+:8];
-        if (sad_land_row[4]) begin
-          prediction = pred_rows[16+int'(sad_land_row[2:0])][8*index+:8];
+        source = src_data[8*index+:8];
+        if (sad_row[4]) begin
+          prediction = pred_rows[16+int'(sad_row[2:0])][8*index+:8];
         end else begin
-          prediction = pred_rows[int'(sad_land_row[3:0])][8*index+:8];
+          prediction = pred_rows[int'(sad_row[3:0])][8*index+:8];
         end
         sad_diff[index] <= (source > prediction) ? source - prediction : prediction - source;
       end
-      sad_diff_chroma <= sad_land_row[4];
+      sad_diff_chroma <= sad_row[4];
+      sad_diff_last   <= (sad_row == pav_pkg::MB_ROW_INDEX_W'(LAST_ROW));
     end
   end
 
@@ -201,14 +199,12 @@ module pav_tq_datapath
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sad_land_valid <= 1'b0;
       sad_diff_valid <= 1'b0;
       sad_luma       <= '0;
       sad_cb         <= '0;
       sad_cr         <= '0;
     end else begin
-      sad_land_valid <= sad_row_valid;
-      sad_diff_valid <= sad_land_valid;
+      sad_diff_valid <= sad_row_valid;
       if (flags_clear) begin
         sad_luma <= '0;
         sad_cb   <= '0;
@@ -221,6 +217,9 @@ module pav_tq_datapath
       end
     end
   end
+
+  // The three SADs are final at the edge that adds the last row
+  assign sad_done = sad_diff_valid && sad_diff_last;
 
   // ---------------------------------------------------------------------------
   // Forward transform and DC collection
@@ -744,7 +743,6 @@ module pav_tq_datapath
     end
   end
 
-  assign idle = (inflight == '0) && !emit_active && !row_valid && !words_busy && !sad_land_valid &&
-      !sad_diff_valid;
+  assign idle = (inflight == '0) && !emit_active && !row_valid && !words_busy && !sad_diff_valid;
 
 endmodule

@@ -82,12 +82,14 @@ module pav_tq_record
   // I_PCM samples
   // ---------------------------------------------------------------------------
   // Luma rows become words 0 to 15. Chroma rows are interleaved, so two rows
-  // make one Cb word (16 to 19) and one Cr word (20 to 23).
+  // make one Cb word (16 to 19) and one Cr word (20 to 23). The words hold
+  // samples, which are widened to 16-bit lanes on the way out.
   logic                    pcm_word_valid;
   logic                    pcm_second_word;
   logic [WORD_INDEX_W-1:0] pcm_word_index;
+  logic [       ROW_W-1:0] pcm_word_samples;
+  logic [       ROW_W-1:0] pcm_cr_samples;
   logic [      WORD_W-1:0] pcm_word_data;
-  logic [      WORD_W-1:0] pcm_cr_word;
   logic [       ROW_W-1:0] pcm_chroma_even;
   logic                    pcm_resp;
 
@@ -97,26 +99,30 @@ module pav_tq_record
   // response after an odd chroma row is an even one.
   always_ff @(posedge clk) begin
     if (pcm_second_word) begin
-      pcm_word_data  <= pcm_cr_word;
-      pcm_word_index <= pcm_word_index + WORD_INDEX_W'(4);
+      pcm_word_samples <= pcm_cr_samples;
+      pcm_word_index   <= pcm_word_index + WORD_INDEX_W'(4);
     end
     if (pcm_resp) begin
       if (resp_count < 5'(16)) begin
-        for (int k = 0; k < 16; k++) begin
-          pcm_word_data[16*k+:16] <= {8'h00, src_resp_data[8*k+:8]};
-        end
-        pcm_word_index <= WORD_INDEX_W'(resp_count);
+        pcm_word_samples <= src_resp_data;
+        pcm_word_index   <= WORD_INDEX_W'(resp_count);
       end else if (!resp_count[0]) begin
         pcm_chroma_even <= src_resp_data;
       end else begin
         for (int k = 0; k < 8; k++) begin
-          pcm_word_data[16*k+:16]     <= {8'h00, pcm_chroma_even[16*k+:8]};
-          pcm_word_data[16*(k+8)+:16] <= {8'h00, src_resp_data[16*k+:8]};
-          pcm_cr_word[16*k+:16]       <= {8'h00, pcm_chroma_even[16*k+8+:8]};
-          pcm_cr_word[16*(k+8)+:16]   <= {8'h00, src_resp_data[16*k+8+:8]};
+          pcm_word_samples[8*k+:8]     <= pcm_chroma_even[16*k+:8];
+          pcm_word_samples[8*(k+8)+:8] <= src_resp_data[16*k+:8];
+          pcm_cr_samples[8*k+:8]       <= pcm_chroma_even[16*k+8+:8];
+          pcm_cr_samples[8*(k+8)+:8]   <= src_resp_data[16*k+8+:8];
         end
         pcm_word_index <= WORD_INDEX_W'(5'd16 + ((resp_count - 5'd17) >> 1));
       end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < 16; k++) begin
+      pcm_word_data[16*k+:16] = {8'h00, pcm_word_samples[8*k+:8]};
     end
   end
 

@@ -63,6 +63,7 @@ module pav_tq_seq
     input  logic             dp_idle,
     output logic             dc_start,
     input  logic             dc_done,
+    input  logic             sad_done,
     output logic       [1:0] strip_y,
 
     // Intra 4x4 loop
@@ -118,7 +119,6 @@ module pav_tq_seq
   state_e       state;
   phase_e       phase;
   logic   [2:0] strip;
-  logic   [2:0] last_strip;
   logic   [4:0] req_count;
   logic   [1:0] issue_count;
   logic         input_wait;
@@ -146,7 +146,7 @@ module pav_tq_seq
     case (state)
       ST_DECISION:    input_wait = !take_decision;
       ST_PRED_WAIT:   input_wait = !pred_valid && !src_fire && !src_resp_valid && outputs_quiet;
-      ST_SKIP_REPORT: input_wait = !redecide_valid && !skip_report;
+      ST_SKIP_REPORT: input_wait = !redecide_valid && !skip_report && dp_idle;
       ST_ANSWER:      input_wait = !redecide_valid && !length_done;
       default:        input_wait = 1'b0;
     endcase
@@ -172,7 +172,7 @@ module pav_tq_seq
   assign sad_row_valid = sad_fetch && src_resp_valid;
 
   always_ff @(posedge clk) begin
-    if (take_decision) begin
+    if (!rst_n || take_decision) begin
       pred_seen <= '0;
     end else if (pred_valid && pred_ready) begin
       pred_seen <= pred_seen | (MB_ROWS'(1) << pred_row);
@@ -218,7 +218,6 @@ module pav_tq_seq
       state       <= ST_IDLE;
       phase       <= PHASE_CODE;
       strip       <= '0;
-      last_strip  <= '0;
       req_count   <= '0;
       resp_count  <= '0;
       issue_count <= '0;
@@ -286,7 +285,6 @@ module pav_tq_seq
             state      <= ST_STRIP_REQ;
             phase      <= PHASE_COLLECT;
             strip      <= is_intra4 ? 3'(FIRST_CHROMA_STRIP) : '0;
-            last_strip <= 3'(STRIPS - 1);
           end
         end
 
@@ -302,11 +300,10 @@ module pav_tq_seq
           end
           if (phase == PHASE_SAD) begin
             if (pcm_responses_done) begin
-              state <= ST_DRAIN;
+              state <= ST_SKIP_REPORT;
             end
           end else if (pred_valid && (row_count == 5'(MB_ROWS - 1))) begin
             state      <= ST_STRIP_REQ;
-            last_strip <= 3'(STRIPS - 1);
             strip      <= 3'(FIRST_CHROMA_STRIP);
           end
         end
@@ -345,7 +342,7 @@ module pav_tq_seq
         ST_STRIP_ISSUE: begin
           issue_count <= issue_count + 1'b1;
           if (issue_count == 2'd3) begin
-            if (strip == last_strip) begin
+            if (strip == 3'(STRIPS - 1)) begin
               state <= ST_DRAIN;
             end else begin
               state <= ST_STRIP_REQ;
@@ -356,11 +353,7 @@ module pav_tq_seq
 
         ST_DRAIN: begin
           if (dp_idle) begin
-            case (phase)
-              PHASE_SAD:     state <= ST_SKIP_REPORT;
-              PHASE_COLLECT: state <= ST_DC;
-              default:       state <= ST_LENGTH;
-            endcase
+            state <= (phase == PHASE_COLLECT) ? ST_DC : ST_LENGTH;
           end
         end
 
@@ -382,7 +375,6 @@ module pav_tq_seq
               state      <= ST_STRIP_REQ;
               phase      <= PHASE_COLLECT;
               strip      <= 3'(FIRST_CHROMA_STRIP);
-              last_strip <= 3'(STRIPS - 1);
               req_count  <= '0;
               resp_count <= '0;
             end
@@ -445,7 +437,7 @@ module pav_tq_seq
     if (!rst_n || abort) begin
       skip_report <= 1'b0;
     end else begin
-      skip_report <= (state == ST_DRAIN) && dp_idle && (phase == PHASE_SAD);
+      skip_report <= sad_done;
     end
   end
 

@@ -51,7 +51,7 @@ module pav_tq_words
   localparam int CHROMA_LANES = 4;
 
   logic                              cr_word_pending;
-  logic [pav_pkg::SYNTAX_WORD_W-1:0] cr_word;
+  logic [  CHROMA_LANES*LEVEL_W-1:0] cr_word;
   logic [            BLOCK_SIZE-1:0] level_nonzero;
   logic [pav_pkg::SYNTAX_WORD_W-1:0] scan_word;
   logic                              block_coded;
@@ -71,9 +71,8 @@ module pav_tq_words
 
   always_ff @(posedge clk) begin
     logic [pav_pkg::SYNTAX_WORD_W-1:0] cb_word;
-    logic [pav_pkg::SYNTAX_WORD_W-1:0] cr_next;
+    logic [  CHROMA_LANES*LEVEL_W-1:0] cr_next;
     cb_word = '0;
-    cr_next = '0;
     for (int index = 0; index < CHROMA_LANES; index++) begin
       cb_word[LEVEL_W*index+:LEVEL_W] = level[index];
       cr_next[LEVEL_W*index+:LEVEL_W] = level[CHROMA_LANES+index];
@@ -95,7 +94,7 @@ module pav_tq_words
       endcase
     end else begin
       word_index <= WORD_INDEX_W'(pav_pkg::SYN_CR_DC);
-      word_data  <= cr_word;
+      word_data  <= pav_pkg::SYNTAX_WORD_W'(cr_word);
     end
   end
 
