@@ -125,8 +125,9 @@ The findings are listed in the following table.
      - Early-skip macroblocks skip the coarse search too, and their 16x16
        result is the speculative skip vector.
      - test-ime checks that an early-skip macroblock runs no search.
-       measure_static_enables of make test-top-measure counts the enables and
-       still misses the 20% target (README, known issues).
+       measure_static_enables of make test-top-measure counts the enables.
+       Every unit meets the 20% target since the transform measures the skip
+       SADs of a P_Skip candidate row by row as the prediction arrives.
    * - R9
      - A static scene whose colour changes at equal luma, or one-sample
        stripes under a half-sample skip vector, gives an integer SAD near 0,

@@ -54,7 +54,10 @@ test-intra     16x16, chroma and 4x4 modes at every picture edge, all nine 4x4
                latency
 test-md        decisions with I_NxN against I_16x16 and the inter types in I and
                P pictures, ties, intra 4x4 modes in the decision, skip service,
-               skip and I_PCM re-decision, both ranges
+               skip and I_PCM re-decision, both ranges, forced P_Skip and
+               forced intra 16x16 (also over the I_PCM limit) and the refresh
+               column, and pictures coded by the model under CBR with a tight
+               CPB, where rate control forces macroblocks
 test-mc        every quarter and eighth position, far-off vectors, both ranges
 test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
                level clip, CAVLC length against the model kernels with
@@ -64,7 +67,9 @@ test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
                I_PCM re-coding under both entropy modes and at QP 0, the
                intra 4x4 closed loop in all nine modes at every picture edge
                with and without top-right samples, prediction-mode syntax
-               with final neighbours, top-row modes port
+               with final neighbours, top-row modes port, forced intra 16x16
+               (every level 0, mb_qp_delta 0, QP_Y,PRED) under both entropy
+               modes, P_Skip SADs with prediction rows in random order
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
                emulation prevention; CABAC frames through the binarizer and

@@ -1261,6 +1261,8 @@ void test_frames(std::mt19937 &rng) {
                 std::string(c.name) + ": a forced intra macroblock has a level");
           check(record.qp == qp_pred,
                 std::string(c.name) + ": a forced intra macroblock has a QP_Y other than QP_Y,PRED");
+          check(record.syntax_bits <= 96,
+                std::string(c.name) + ": a forced intra macroblock bounds more than its 96 reserved bits");
         }
         qp_pred = record.qp;
       }

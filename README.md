@@ -213,7 +213,7 @@ per unit in `tools/README.rst`.
 | Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 338.9 cycles | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
 | Entropy stage under CABAC, P frames of 640x360 at 60-cycle latency | 360 cycles per macroblock | 45.2 cycles from start to done | `make test-top-measure` |
-| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 18.5%, fractional search 0.0%, intra search 0.8%, transform 46.5% (one missed) | `make test-top-measure` |
+| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 18.7%, fractional search 0.0%, intra search 0.8%, transform 19.6% | `make test-top-measure` |
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 318 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
 | Intra search with intra 4x4, S2 | 340 cycles | 306 cycles at 1-cycle ports, 310 at 1 to 2 cycles with 10% stalls, 385 with up to 92% stalls | `make test-intra` |
@@ -224,7 +224,7 @@ per unit in `tools/README.rst`.
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 19 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, and the transform with intra 4x4, the CABAC bound and the luma DC change) and 0.04 ns (integer search), 0.10 ns for the intra search after intra 4x4, 0.24 ns for the entropy coder with both CABAC modules, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, 0.009 ns after the forced intra path), 0.02 ns (the transform after the forced intra path and the row-wise skip SADs) and 0.04 ns (integer search), 0.10 ns for the intra search after intra 4x4, 0.24 ns for the entropy coder with both CABAC modules, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
 | Line and branch coverage of `rtl/` | 90% | 98.7% of lines, 97.8% of branches, 40 cover points hit, on the tree before intra 4x4, rate control and the CABAC integration were merged; the run on the final tree stopped at a failure (known issues) | `make coverage` |
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -3.12% worst (CAVLC), -3.12% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
@@ -238,8 +238,10 @@ Each line gives an open point and its reason.
 1. The frame bit limit of rate control (the QP 51 lift and the forced modes
    of `doc/encoder.rst` section 9.5) is specified and modelled in
    `dv/model` but not built in the RTL. It needs the bits ahead of the slice
-   data (`Hd`) from the entropy coder and a zero-level path in the transform
-   for forced intra macroblocks. Rate control never asserts its forced flag,
+   data (`Hd`) from the entropy coder. Mode decision and the transform code a
+   forced macroblock as section 9.5 prescribes (`make test-md` and
+   `make test-tq` compare forced cases with the model), but rate control
+   never asserts its forced flag,
    so a picture that would need the limit differs from the model and can
    make the decoder's buffer underflow. The unit test compares the flag with
    0 only. The cases `rc_vbr_peak_128x96`, `rc_vbr_peak_320x240` and
@@ -271,13 +273,6 @@ Each line gives an open point and its reason.
    decoder has not refreshed yet, and inter prediction and deblocking carry
    unrefreshed samples back into refreshed columns. The encoder
    specification (section 9.6) sets no rule against either path.
-5. The clock enable of the transform misses the 20% target on the static
-   scene: 46.5% of cycles (`make test-top-measure`, listed in
-   `dv/top/known_failures.tsv` as `measure_static_enables`), while the
-   integer search takes 18.5%, the fractional search 0.0% and the intra
-   search 0.8%. Every P macroblock of the scene is early-skipped, but the
-   transform fetches the six source strips of each macroblock one after
-   another and keeps its gate open meanwhile.
 6. The window banks grant the integer search port first, and motion
    compensation and the fractional search take turns after it. With every
    reader at full rate (`make test-wcache`), motion compensation and
@@ -293,11 +288,10 @@ Each line gives an open point and its reason.
    comparison with a second listing of the standard's tables, not by a
    decoder.
 8. Under CABAC the reserve `a(k)` of `doc/encoder.rst` section 9.5, counted
-   as in section 7.5, does not bound every forced macroblock. A forced intra
-   macroblock with an mb_qp_delta outside -2..3 in an IDR picture (outside
-   -1..2 in a P picture) counts more than 96 bits, and a forced P_Skip that
-   is the last macroblock counts 16. The rule is kept until rate control is
-   revised for CABAC.
+   as in section 7.5, does not bound a forced P_Skip that is the last
+   macroblock, which counts 16 bits against 8. The rule is kept until rate
+   control is revised for CABAC. A forced intra macroblock codes mb_qp_delta
+   0 and stays within its 96 bits.
 9. CBR holds the one-second band by the picture targets, the frame and
    macroblock QP and filler, and forces macroblocks only against CPB
    underflow (`doc/encoder.rst` sections 9.4 and 9.5). At a scene cut the
@@ -307,20 +301,19 @@ Each line gives an open point and its reason.
 10. An aborted frame is counted by rate control when the abort comes after
     the frame's access unit size has reached it, and the model is not run on
     such a case. No top-level case aborts a CBR or VBR frame.
-11. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
-    transform (whose latest path runs through the CABAC length report),
-    0.04 ns for the integer search. `make synth` as a whole has not been
+11. The setup margins at 96 MHz are small: 0.009 ns for mode decision,
+    0.02 ns for the transform (whose latest path runs through the
+    quantizer's multipliers), 0.04 ns for the integer search. The waiver
+    count of mode decision in `tools/synth_waivers.tsv` (546 bits) no longer
+    matches its synthesis, which reports 363 constant bits both on this tree
+    and on the tree before the forced intra path, so `make synth-md` fails
+    its warning check. `make synth` as a whole has not been
     repeated on the merged tree; each unit was synthesized on its own after
     its last change (`tools/README.rst`).
-12. The synthesis warning check of `make synth` waives a read past the end
-    of an array in the transform and constant register bits in several
-    units, listed in `tools/synth_waivers.tsv`. Those of the transform are
-    listed as not fixed yet. The constant bits of the window cache, the
-    integer search and the fractional search stay waived with their reasons,
-    because they are pipeline bits that the arithmetic or the port fixes.
-13. The transform has no search-range parameter and asserts no range on the
-    decision vectors. Mode decision, motion compensation, the integer search
-    and the fractional search assert the configured range.
+12. The synthesis warning check of `make synth` waives constant register
+    bits in several units, listed with their reasons in
+    `tools/synth_waivers.tsv`. Most are pipeline bits that the arithmetic or
+    the port fixes, 109 of them in the transform.
 14. A forced intra macroblock is not searched by the fractional search, which
     writes zero vectors with the largest cost into its entry. Mode decision
     chooses intra 16x16 for it by its forced-intra input. The refresh column
@@ -375,8 +368,6 @@ Each line gives an open point and its reason.
     are not set up.
 21. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
-22. The transform has no cover points for its intra 4x4 loop, and
-    `make test-tq` counts the same cases from its expected results instead.
 23. `make coverage` fails on the final tree: under the coverage build,
     `make test-rc` stops at cycle 5,216,705 on the assertion `a_bits_idle` of
     the rate control checker (an access unit size arrives while the frame
