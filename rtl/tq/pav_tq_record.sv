@@ -88,7 +88,7 @@ module pav_tq_record
   logic                    pcm_second_word;
   logic [WORD_INDEX_W-1:0] pcm_word_index;
   logic [       ROW_W-1:0] pcm_word_samples;
-  logic [       ROW_W-1:0] pcm_cr_samples;
+  logic [       ROW_W-1:0] pcm_cr_word;
   logic [      WORD_W-1:0] pcm_word_data;
   logic [       ROW_W-1:0] pcm_chroma_even;
   logic                    pcm_resp;
@@ -99,7 +99,7 @@ module pav_tq_record
   // response after an odd chroma row is an even one.
   always_ff @(posedge clk) begin
     if (pcm_second_word) begin
-      pcm_word_samples <= pcm_cr_samples;
+      pcm_word_samples <= pcm_cr_word;
       pcm_word_index   <= pcm_word_index + WORD_INDEX_W'(4);
     end
     if (pcm_resp) begin
@@ -112,8 +112,8 @@ module pav_tq_record
         for (int k = 0; k < 8; k++) begin
           pcm_word_samples[8*k+:8]     <= pcm_chroma_even[16*k+:8];
           pcm_word_samples[8*(k+8)+:8] <= src_resp_data[16*k+:8];
-          pcm_cr_samples[8*k+:8]       <= pcm_chroma_even[16*k+8+:8];
-          pcm_cr_samples[8*(k+8)+:8]   <= src_resp_data[16*k+8+:8];
+          pcm_cr_word[8*k+:8]          <= pcm_chroma_even[16*k+8+:8];
+          pcm_cr_word[8*(k+8)+:8]      <= src_resp_data[16*k+8+:8];
         end
         pcm_word_index <= WORD_INDEX_W'(5'd16 + ((resp_count - 5'd17) >> 1));
       end
