@@ -109,7 +109,8 @@ one of the seven availability cases of the 4x4 blocks does not occur in the
 expected results. The same cases are cover points of the bound checker.
 The transform testbench fails when an intra 4x4 mode never occurs, when modes
 3 and 7 do not occur both with and without top-right samples, or when a coded
-mode never equals or never differs from its predicted mode.
+mode never equals or never differs from its predicted mode. The modes and the
+top-right cases are also cover points of the transform's bound checker.
 
 ``make test-model-ffmpeg-cabac`` decodes the model's CABAC streams (I and P
 at QP 0, 26 and 51, I_PCM inside a slice, P_Skip runs, escape codes,
@@ -851,11 +852,15 @@ Checker              Cover points
                      the top but no top-right samples
 ``pav_ec_cabac_chk`` outstanding run over 64 bits, carry, run cut into
                      several pieces, command queue full, partial chunk
+``pav_tq_chk``       each 4x4 mode in the transform's closed loop, a block
+                     without left samples, without top samples, with the
+                     left only, and modes 3 and 7 with and without top-right
+                     samples
 ==================== =========================================================
 
 The cases of the window cache, integer and fractional search, mode decision,
-motion compensation, transform, deblocking and entropy coder tests have no
-cover points yet.
+motion compensation, deblocking and entropy coder tests, and those of the
+transform outside its intra 4x4 loop, have no cover points yet.
 
 4.4 Results
 -----------

@@ -146,10 +146,15 @@ module pav_tq_chk #(
   // ---------------------------------------------------------------------------
   // Intra 4x4 loop cover points
   // ---------------------------------------------------------------------------
-  for (genvar mode = 0; mode < 9; mode++) begin : g_loop_mode
-    c_loop_mode: cover property (loop_block && (loop_mode == 4'(mode)));
-  end
-
+  c_loop_vertical:            cover property (loop_block && (loop_mode == 4'd0));
+  c_loop_horizontal:          cover property (loop_block && (loop_mode == 4'd1));
+  c_loop_dc:                  cover property (loop_block && (loop_mode == 4'd2));
+  c_loop_down_left:           cover property (loop_block && (loop_mode == 4'd3));
+  c_loop_down_right:          cover property (loop_block && (loop_mode == 4'd4));
+  c_loop_vertical_right:      cover property (loop_block && (loop_mode == 4'd5));
+  c_loop_horizontal_down:     cover property (loop_block && (loop_mode == 4'd6));
+  c_loop_vertical_left:       cover property (loop_block && (loop_mode == 4'd7));
+  c_loop_horizontal_up:       cover property (loop_block && (loop_mode == 4'd8));
   c_loop_no_left:             cover property (loop_block && !loop_left);
   c_loop_no_top:              cover property (loop_block && !loop_top);
   c_loop_left_only:           cover property (loop_block && loop_left && !loop_top);
