@@ -61,8 +61,8 @@ module pav_tq_chk #(
     input logic       header_bare,
 
     // Decision vectors
-    input logic                   decision_intra,
-    input pav_pkg::mv_t     [3:0] decision_vectors,
+    input logic               decision_intra,
+    input pav_pkg::mv_t [3:0] decision_vectors,
 
     // Intra 4x4 loop, one block at a time
     input logic       loop_block,

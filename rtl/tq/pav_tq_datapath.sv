@@ -28,14 +28,14 @@ module pav_tq_datapath
     input logic [pav_pkg::MB_ROW_INDEX_W-1:0] sad_row,
 
     // Prediction buffer writes
-    input  logic                                     pred_row_valid,
-    input  logic       [pav_pkg::MB_ROW_INDEX_W-1:0] pred_row,
-    input  logic       [         pav_pkg::ROW_W-1:0] pred_row_data,
-    input  logic                                     pred_block_valid,
-    input  component_e                               pred_block_comp,
-    input  logic       [                        1:0] pred_block_x,
-    input  logic       [                        1:0] pred_block_y,
-    input  logic       [               SAMPLE_W-1:0] pred_block_data [BLOCK_SIZE],
+    input logic                                     pred_row_valid,
+    input logic       [pav_pkg::MB_ROW_INDEX_W-1:0] pred_row,
+    input logic       [         pav_pkg::ROW_W-1:0] pred_row_data,
+    input logic                                     pred_block_valid,
+    input component_e                               pred_block_comp,
+    input logic       [                        1:0] pred_block_x,
+    input logic       [                        1:0] pred_block_y,
+    input logic       [               SAMPLE_W-1:0] pred_block_data [BLOCK_SIZE],
 
     // Intra 4x4 luma blocks of the closed loop
     input logic                       loop_level_valid,
@@ -163,12 +163,12 @@ module pav_tq_datapath
   localparam int ROW_SAD_W = SAMPLE_W + 3;
   localparam int LAST_ROW = MB_ROWS - 1;
 
-  logic                          sad_diff_valid;
-  logic                          sad_diff_chroma;
-  logic                          sad_diff_last;
-  logic     [      SAMPLE_W-1:0] sad_diff       [2*HALF_ROW];
-  logic     [     ROW_SAD_W-1:0] sad_even;
-  logic     [     ROW_SAD_W-1:0] sad_odd;
+  logic                 sad_diff_valid;
+  logic                 sad_diff_chroma;
+  logic                 sad_diff_last;
+  logic [ SAMPLE_W-1:0] sad_diff        [2*HALF_ROW];
+  logic [ROW_SAD_W-1:0] sad_even;
+  logic [ROW_SAD_W-1:0] sad_odd;
 
   always_ff @(posedge clk) begin
     if (sad_row_valid) begin

@@ -99,12 +99,13 @@ module pav_tq_quant
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int index = 0; index < BLOCK_SIZE; index++) begin
-        logic negative;
+        logic            negative;
+        logic [MF_W-1:0] factor;
         negative = in_coef[index][DC_SUM_W-1];
+        factor   = quant_mf(qp_mod, is_dc ? CLASS_A : coef_class(index[2], index[0]));
         abs_negative[index]  <= negative;
         abs_magnitude[index] <= negative ? MAG_W'(-in_coef[index]) : MAG_W'(in_coef[index]);
-        abs_mf[index]        <= in_zero ? '0 :
-            quant_mf(qp_mod, is_dc ? CLASS_A : coef_class(index[2], index[0]));
+        abs_mf[index]        <= in_zero ? '0 : factor;
       end
       abs_control <= in_control;
       abs_offset  <= in_offset;

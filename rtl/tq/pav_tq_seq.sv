@@ -26,10 +26,10 @@ module pav_tq_seq
     output logic              take_redecision,
 
     // Macroblock
-    input logic              avail_top,
-    input logic              last_in_row,
-    input logic              is_intra16,
-    input logic              is_intra4,
+    input logic avail_top,
+    input logic last_in_row,
+    input logic is_intra16,
+    input logic is_intra4,
 
     // Source rows
     output logic                               src_req_valid,
@@ -116,23 +116,23 @@ module pav_tq_seq
     PHASE_CODE
   } phase_e;
 
-  state_e       state;
-  phase_e       phase;
-  logic   [2:0] strip;
-  logic   [4:0] req_count;
-  logic   [1:0] issue_count;
-  logic         input_wait;
-  logic         src_fire;
-  logic         strip_responses_done;
-  logic         pcm_responses_done;
-  logic         loop_strip;
-  logic         sad_fetch;
-  logic         sad_request;
-  logic [MB_ROWS-1:0] pred_seen;
+  state_e               state;
+  phase_e               phase;
+  logic   [        2:0] strip;
+  logic   [        4:0] req_count;
+  logic   [        1:0] issue_count;
+  logic                 input_wait;
+  logic                 src_fire;
+  logic                 strip_responses_done;
+  logic                 pcm_responses_done;
+  logic                 loop_strip;
+  logic                 sad_fetch;
+  logic                 sad_request;
+  logic   [MB_ROWS-1:0] pred_seen;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         skip_answer;
-  logic         loop_active;
+  logic                 skip_answer;
+  logic                 loop_active;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
@@ -167,8 +167,8 @@ module pav_tq_seq
   // A P_Skip candidate fetches its source rows in order while the prediction
   // arrives, each row once its prediction row is in, and measures the SADs
   // row by row.
-  assign sad_fetch     = (state == ST_PRED_WAIT) && (phase == PHASE_SAD);
-  assign sad_request   = |(pred_seen & (MB_ROWS'(1) << req_count));
+  assign sad_fetch = (state == ST_PRED_WAIT) && (phase == PHASE_SAD);
+  assign sad_request = |(pred_seen & (MB_ROWS'(1) << req_count));
   assign sad_row_valid = sad_fetch && src_resp_valid;
 
   always_ff @(posedge clk) begin
@@ -282,9 +282,9 @@ module pav_tq_seq
         ST_PRED_GEN: begin
           gen_count <= gen_count + 1'b1;
           if (gen_count == 5'(PRED_BLOCKS + 1)) begin
-            state      <= ST_STRIP_REQ;
-            phase      <= PHASE_COLLECT;
-            strip      <= is_intra4 ? 3'(FIRST_CHROMA_STRIP) : '0;
+            state <= ST_STRIP_REQ;
+            phase <= PHASE_COLLECT;
+            strip <= is_intra4 ? 3'(FIRST_CHROMA_STRIP) : '0;
           end
         end
 
@@ -303,8 +303,8 @@ module pav_tq_seq
               state <= ST_SKIP_REPORT;
             end
           end else if (pred_valid && (row_count == 5'(MB_ROWS - 1))) begin
-            state      <= ST_STRIP_REQ;
-            strip      <= 3'(FIRST_CHROMA_STRIP);
+            state <= ST_STRIP_REQ;
+            strip <= 3'(FIRST_CHROMA_STRIP);
           end
         end
 
