@@ -58,9 +58,12 @@ test-intra     16x16, chroma and 4x4 modes at every picture edge, all nine 4x4
                and 7 on diagonal stripes
 test-md        decisions with I_NxN against I_16x16 and the inter types in I and
                P pictures, ties, intra 4x4 modes in the decision, skip service,
-               skip and I_PCM re-decision, both ranges; macroblocks forced by
-               rate control left of a refresh column, coded as P_Skip or, with
-               the skip vector past the limit, as intra 16x16
+               skip and I_PCM re-decision, both ranges, forced P_Skip and
+               forced intra 16x16 (also over the I_PCM limit) and the refresh
+               column, pictures coded by the model under CBR with a tight CPB,
+               where rate control forces macroblocks, and macroblocks forced
+               left of a refresh column, coded as P_Skip or, with the skip
+               vector past the limit, as forced intra 16x16
 test-mc        every quarter and eighth position, far-off vectors, both ranges
 test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
                level clip, CAVLC length against the model kernels with
@@ -70,7 +73,9 @@ test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
                I_PCM re-coding under both entropy modes and at QP 0, the
                intra 4x4 closed loop in all nine modes at every picture edge
                with and without top-right samples, prediction-mode syntax
-               with final neighbours, top-row modes port
+               with final neighbours, top-row modes port, forced intra 16x16
+               (every level 0, mb_qp_delta 0, QP_Y,PRED) under both entropy
+               modes, P_Skip SADs with prediction rows in random order
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
                emulation prevention, ``Hd`` of every frame against the
@@ -121,7 +126,8 @@ one of the seven availability cases of the 4x4 blocks does not occur in the
 expected results. The same cases are cover points of the bound checker.
 The transform testbench fails when an intra 4x4 mode never occurs, when modes
 3 and 7 do not occur both with and without top-right samples, or when a coded
-mode never equals or never differs from its predicted mode.
+mode never equals or never differs from its predicted mode. The modes and the
+top-right cases are also cover points of the transform's bound checker.
 
 ``make test-model-ffmpeg-cabac`` decodes the model's CABAC streams (I and P
 at QP 0, 26 and 51, I_PCM inside a slice, P_Skip runs, escape codes,
@@ -885,11 +891,15 @@ Checker              Cover points
                      refresh-column macroblock below an unrefreshed one
 ``pav_ec_cabac_chk`` outstanding run over 64 bits, carry, run cut into
                      several pieces, command queue full, partial chunk
+``pav_tq_chk``       each 4x4 mode in the transform's closed loop, a block
+                     without left samples, without top samples, with the
+                     left only, and modes 3 and 7 with and without top-right
+                     samples
 ==================== =========================================================
 
 The cases of the window cache, integer and fractional search, mode decision,
-motion compensation, transform, deblocking and entropy coder tests have no
-cover points yet.
+motion compensation, deblocking and entropy coder tests, and those of the
+transform outside its intra 4x4 loop, have no cover points yet.
 
 4.4 Results
 -----------

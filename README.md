@@ -214,7 +214,7 @@ per unit in `tools/README.rst`.
 | Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 338.9 cycles | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
 | Entropy stage under CABAC, P frames of 640x360 at 60-cycle latency | 360 cycles per macroblock | 45.2 cycles from start to done | `make test-top-measure` |
-| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 18.5%, fractional search 0.0%, intra search 0.8%, transform 46.5% (one missed) | `make test-top-measure` |
+| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 18.7%, fractional search 0.0%, intra search 0.8%, transform 19.6% | `make test-top-measure` |
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 318 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
 | Intra search with intra 4x4, S2 | 340 cycles | 306 cycles at 1-cycle ports, 310 at 1 to 2 cycles with 10% stalls, 385 with up to 92% stalls | `make test-intra` |
@@ -274,13 +274,6 @@ Each line gives an open point and its reason.
    built in mode decision but checked by `make test-md` alone, because rate
    control forces no macroblock yet (issue 1). The rate budget of the model
    in this tree still reserves 8 bits, not 96, for such a macroblock.
-5. The clock enable of the transform misses the 20% target on the static
-   scene: 46.5% of cycles (`make test-top-measure`, listed in
-   `dv/top/known_failures.tsv` as `measure_static_enables`), while the
-   integer search takes 18.5%, the fractional search 0.0% and the intra
-   search 0.8%. Every P macroblock of the scene is early-skipped, but the
-   transform fetches the six source strips of each macroblock one after
-   another and keeps its gate open meanwhile.
 6. The window banks grant the integer search port first, and motion
    compensation and the fractional search take turns after it. With every
    reader at full rate (`make test-wcache`), motion compensation and
@@ -322,15 +315,10 @@ Each line gives an open point and its reason.
     `make synth-ec-cabac`). `make synth` as a whole has not been
     repeated on the merged tree; each unit was synthesized on its own after
     its last change (`tools/README.rst`).
-12. The synthesis warning check of `make synth` waives a read past the end
-    of an array in the transform and constant register bits in several
-    units, listed in `tools/synth_waivers.tsv`. Those of the transform are
-    listed as not fixed yet. The constant bits of the window cache, the
-    integer search and the fractional search stay waived with their reasons,
-    because they are pipeline bits that the arithmetic or the port fixes.
-13. The transform has no search-range parameter and asserts no range on the
-    decision vectors. Mode decision, motion compensation, the integer search
-    and the fractional search assert the configured range.
+12. The synthesis warning check of `make synth` waives constant register
+    bits in several units, listed with their reasons in
+    `tools/synth_waivers.tsv`. Most are pipeline bits that the arithmetic or
+    the port fixes, 109 of them in the transform.
 14. A forced intra macroblock is not searched by the fractional search, which
     writes zero vectors with the largest cost into its entry. Mode decision
     chooses intra 16x16 for it by its forced-intra input. The refresh column
@@ -386,8 +374,6 @@ Each line gives an open point and its reason.
     are not set up.
 21. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
-22. The transform has no cover points for its intra 4x4 loop, and
-    `make test-tq` counts the same cases from its expected results instead.
 23. `make coverage` fails on the final tree: under the coverage build,
     `make test-rc` stops at cycle 5,216,705 on the assertion `a_bits_idle` of
     the rate control checker (an access unit size arrives while the frame
