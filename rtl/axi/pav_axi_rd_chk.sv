@@ -18,6 +18,9 @@ module pav_axi_rd_chk
     input logic [RD_CLIENTS-1:0][   ADDR_W-1:0] request_addr,
     input logic [RD_CLIENTS-1:0]                beat_valid,
     input logic [    DATA_W-1:0]                beat_data,
+    input logic [  AXI_ID_W-1:0]                arid,
+    input logic                                 arvalid,
+    input logic                                 arready,
     // IDs above the client range are flagged by the engine checker
     // verilator lint_off UNUSEDSIGNAL
     input logic [  AXI_ID_W-1:0]                rid,
@@ -59,6 +62,24 @@ module pav_axi_rd_chk
   grant_to_free_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |->
       slot_free && !slot_busy_q[free_slot]);
+
+  // ---------------------------------------------------------------------------
+  // Outstanding limit
+  // ---------------------------------------------------------------------------
+
+  // Bursts issued on AR and not yet ended by their last beat
+  int unsigned issued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued <= 0;
+    end else begin
+      issued <= issued + ((arvalid && arready) ? 1 : 0) - ((r_fire && rlast) ? 1 : 0);
+    end
+  end
+
+  outstanding_limit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) issued <= SLOTS);
 
   // ---------------------------------------------------------------------------
   // Bursts of one ID in order
@@ -122,6 +143,9 @@ bind pav_axi_rd pav_axi_rd_chk #(
     .request_addr(request_addr),
     .beat_valid  (beat_valid),
     .beat_data   (beat_data),
+    .arid        (arid),
+    .arvalid     (arvalid),
+    .arready     (arready),
     .rid         (rid),
     .rdata       (rdata),
     .rlast       (rlast),

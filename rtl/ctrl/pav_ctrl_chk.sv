@@ -28,6 +28,9 @@ module pav_ctrl_chk #(
     input logic                                       status_empty,
     input logic             [            COUNT_W-1:0] status_count,
     input logic             [            COUNT_W-1:0] status_reserved,
+    // Sequencer
+    input logic                                       seq_busy,
+    input logic             [                    3:0] seq_state,
     // Frame
     input logic                                       frame_start,
     input logic                                       frame_active,
@@ -150,6 +153,46 @@ module pav_ctrl_chk #(
 
   a_start_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) start != '0 |-> frame_active && !abort);
+
+  // Unit pipelines that an abort clears, such as the mode decision costs,
+  // rely on no stage starting in the 11 cycles after the abort pulse
+  localparam int ABORT_GAP = 11;
+
+  a_no_start_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> (start == '0) [* ABORT_GAP]);
+
+  // ---------------------------------------------------------------------------
+  // Sequencer and queue invariants
+  // ---------------------------------------------------------------------------
+
+  // Sequencer states in their order of declaration
+  localparam logic [3:0] SEQ_DECIDE = 4'd1;
+  localparam logic [3:0] SEQ_START = 4'd4;
+  localparam logic [3:0] SEQ_RUN = 4'd5;
+  localparam logic [3:0] SEQ_END = 4'd8;
+
+  logic choosing;
+  logic in_frame;
+
+  assign choosing = (seq_state >= SEQ_DECIDE) && (seq_state < SEQ_START);
+  assign in_frame = (seq_state >= SEQ_RUN) && (seq_state <= SEQ_END);
+
+  a_seq_state_range :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_state <= SEQ_END);
+
+  // One reservation from taking a job to its status entry, and the job is
+  // open from its frame start to that entry
+  a_reserved_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) status_reserved == COUNT_W'(seq_busy));
+
+  a_active_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_active == in_frame);
+
+  a_open_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) open_jobs == 2'(frame_start || in_frame));
+
+  a_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n) choosing |-> !job_empty);
 
   // ---------------------------------------------------------------------------
   // Stage handshakes and order
@@ -338,6 +381,8 @@ bind pav_ctrl pav_ctrl_chk #(
     .status_empty(status_empty),
     .status_count(status_count),
     .status_reserved(status_reserved),
+    .seq_busy(seq_busy),
+    .seq_state(u_seq.state),
     .frame_start(frame.frame_start),
     .frame_active(frame.frame_active),
     .abort(frame.abort),

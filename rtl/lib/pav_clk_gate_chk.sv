@@ -36,6 +36,11 @@ module pav_clk_gate_chk (
   assert property (@(posedge clk) rst_n && !enable && !test_enable |=>
       gated_edges == $past(gated_edges));
 
+  // The gated clock is low at the end of every low phase of the clock. A pulse
+  // inside the low phase would add an edge that the counts above see.
+  high_phase_only_a :
+  assert property (@(posedge clk) !clk_gated);
+
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------

@@ -6,6 +6,7 @@
 module pav_fifo_chk #(
     parameter  int WIDTH   = 8,
     parameter  int DEPTH   = 4,
+    localparam int INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic               clk,
@@ -17,7 +18,10 @@ module pav_fifo_chk #(
     input logic [  WIDTH-1:0] pop_data,
     input logic               empty,
     input logic               full,
-    input logic [COUNT_W-1:0] count
+    input logic [COUNT_W-1:0] count,
+    input logic [INDEX_W-1:0] write_index,
+    input logic [INDEX_W-1:0] read_index,
+    input logic [  WIDTH-1:0] storage    [DEPTH]
 );
 
   logic pushed;
@@ -56,6 +60,7 @@ module pav_fifo_chk #(
   // queue changes in the active region.
   logic [WIDTH-1:0] expected      [$];
   logic [WIDTH-1:0] expected_head;
+  logic [WIDTH-1:0] expected_image[DEPTH];
   int               expected_size;
 
   always_ff @(posedge clk) begin
@@ -71,6 +76,9 @@ module pav_fifo_chk #(
     end
     expected_size <= expected.size();
     expected_head <= (expected.size() != 0) ? expected[0] : '0;
+    for (int position = 0; position < DEPTH; position++) begin
+      expected_image[position] <= (position < expected.size()) ? expected[position] : '0;
+    end
   end
 
   level_matches_a :
@@ -80,6 +88,37 @@ module pav_fifo_chk #(
   in_order_a :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && !clear && popped |->
       expected_size != 0 && pop_data == expected_head);
+
+  // ---------------------------------------------------------------------------
+  // Pointers and storage
+  // ---------------------------------------------------------------------------
+
+  index_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(write_index) < DEPTH && int'(read_index) < DEPTH);
+
+  pointers_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(write_index) == int'(read_index) + int'(count) ||
+      int'(write_index) + DEPTH == int'(read_index) + int'(count));
+
+  // Every waiting entry sits in its slot, counted from the read index
+  logic stored_match;
+
+  always_comb begin
+    stored_match = 1'b1;
+    for (int position = 0; position < DEPTH; position++) begin
+      int slot;
+      slot = int'(read_index) + position;
+      if (slot >= DEPTH) slot = slot - DEPTH;
+      if (position < expected_size && slot < DEPTH && storage[slot] != expected_image[position]) begin
+        stored_match = 1'b0;
+      end
+    end
+  end
+
+  stored_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !clear |=> stored_match);
 
   // ---------------------------------------------------------------------------
   // Cover points
@@ -100,14 +139,17 @@ bind pav_fifo pav_fifo_chk #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_fifo_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .clear    (clear),
-    .push     (push),
-    .push_data(push_data),
-    .pop      (pop),
-    .pop_data (pop_data),
-    .empty    (empty),
-    .full     (full),
-    .count    (count)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (clear),
+    .push       (push),
+    .push_data  (push_data),
+    .pop        (pop),
+    .pop_data   (pop_data),
+    .empty      (empty),
+    .full       (full),
+    .count      (count),
+    .write_index(write_index),
+    .read_index (read_index),
+    .storage    (storage)
 );
