@@ -4,28 +4,40 @@
 # Equivalence proof of one mutant row by partitions
 # -----------------------------------------------------------------------------
 #
-# Usage: prove_eqy.sh [--nomatch NAME]... ID TOP FILE...
+# Usage: prove_eqy.sh [--memory-map] [--nomatch NAME]... [--merge PATTERN]... ID TOP FILE...
 # Applies row ID of the mutant table to a copy of its file and proves with EQY
 # that module TOP read from FILE... (paths from the repository root, the row's
 # file among them) is equivalent to the same module read with the copy. Every
 # partition is proved by temporal induction, first with the SAT solver of
 # Yosys and then with SymbiYosys for any partition left, so the result is
-# unbounded. An x that
-# the copy produces, such as a read past the end of a vector, is taken as any
-# value. A signal given with --nomatch is not taken as a cut point, so the
-# partition that reads it also holds its logic and state (such as a counter
-# whose range keeps an x from being read). Prints PASS or FAIL and exits 0
-# only on PASS.
+# unbounded. An x that the copy produces, such as a read past the end of a
+# vector, is taken as any value.
+#
+# A signal given with --nomatch is not taken as a cut point, so the partition
+# that reads it also holds its logic and state. --merge joins the partitions
+# of the signals that PATTERN matches into one, so that the induction sees a
+# counter together with the register whose reads its range guards, while the
+# counter of both copies stays matched. --memory-map turns memories and ROMs
+# into flip-flops and logic on both sides, which the induction engine needs
+# when a read past an end or a case table became a memory.
+#
+# Prints PASS or FAIL and exits 0 only on PASS.
 
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 nomatch=()
-while [ "${1:-}" = --nomatch ]; do
-  nomatch+=("$2")
-  shift 2
+merge=()
+map_memory=0
+while [ -n "${1:-}" ] && [ "${1#--}" != "$1" ]; do
+  case $1 in
+    --memory-map) map_memory=1; shift ;;
+    --nomatch) nomatch+=("$2"); shift 2 ;;
+    --merge) merge+=("$2"); shift 2 ;;
+    *) echo "FAIL prove: unknown option $1"; exit 1 ;;
+  esac
 done
-[ $# -ge 3 ] || { echo "FAIL prove: usage prove_eqy.sh [--nomatch NAME]... ID TOP FILE..."; exit 1; }
+[ $# -ge 3 ] || { echo "FAIL prove: usage prove_eqy.sh [OPTION]... ID TOP FILE..."; exit 1; }
 id=$1
 top=$2
 shift 2
@@ -79,17 +91,26 @@ done
   echo "plugin -i slang"
   echo "read_slang --top $top ${gold[*]}"
   echo "prep -top $top"
+  [ $map_memory -eq 0 ] || printf 'memory_map\nopt_clean\n'
   echo
   echo "[gate]"
   echo "plugin -i slang"
   echo "read_slang --top $top ${gate[*]}"
   echo "prep -top $top"
+  [ $map_memory -eq 0 ] || printf 'memory_map\nopt_clean\n'
   echo
   if [ ${#nomatch[@]} -gt 0 ]; then
     echo "[match $top]"
     for signal in "${nomatch[@]}"; do
       echo "gold-nomatch $signal"
       echo "gate-nomatch $signal"
+    done
+    echo
+  fi
+  if [ ${#merge[@]} -gt 0 ]; then
+    echo "[partition $top]"
+    for pattern in "${merge[@]}"; do
+      echo "merge $pattern"
     done
     echo
   fi

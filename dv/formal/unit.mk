@@ -16,7 +16,8 @@ formal-%:
 	@command -v sby > /dev/null || { echo "FAIL formal: sby missing"; exit 1; }
 	python3 dv/formal/pav_formal_run.py dv/formal $(FORMAL_BUILD) --only $*
 
-.PHONY: prove-m30 prove-m35 prove-m37 prove-m47 prove-m83 prove-m89
+.PHONY: prove-m30 prove-m35 prove-m37 prove-m47 prove-m71 prove-m78 prove-m83 prove-m89 \
+        prove-m102
 
 # Mutant M30 against the record path, unbounded by k-induction
 prove-m30:
@@ -31,10 +32,12 @@ prove-m47:
 prove-m35:
 	bash dv/formal/prove_m35.sh
 
-# Mutant M37 against the candidate selection of the fractional search,
-# unbounded by PDR
+# Mutant M37 against the candidate selection of the fractional search, every
+# partition by k-induction, with the row counter in the partition that loads
+# the row sums
 prove-m37:
-	bash dv/formal/prove_m37.sh
+	bash dv/formal/prove_eqy.sh --nomatch row_sums --merge '/^(row|row_active|bits_satd)$$/' M37 \
+	  pav_fme_select rtl/pav_pkg.sv rtl/fme/pav_fme_pkg.sv rtl/fme/pav_fme_select.sv
 
 # Rate control sources of the partitioned proofs
 PROVE_RC_FILES := rtl/pav_pkg.sv rtl/rc/pav_rc_pkg.sv rtl/rc/pav_rc_mul.sv rtl/rc/pav_rc_div.sv \
@@ -52,3 +55,19 @@ prove-m83:
 prove-m89:
 	bash dv/formal/prove_eqy.sh M89 pav_rc_frame $(PROVE_RC_FILES) $(PROVE_RAM_FILES) \
 	  rtl/rc/pav_rc_history.sv rtl/rc/pav_rc_frame.sv
+
+# Mutant M71 against the intra 4x4 search, every partition by k-induction
+prove-m71:
+	bash dv/formal/prove_eqy.sh --memory-map M71 pav_intra4 rtl/pav_pkg.sv rtl/intra/pav_intra_pkg.sv \
+	  rtl/intra/pav_intra4_mode.sv rtl/intra/pav_intra4_recon.sv rtl/intra/pav_intra4.sv
+
+# Mutant M78 against the intra 4x4 mode buffer, every partition by
+# k-induction
+prove-m78:
+	bash dv/formal/prove_eqy.sh --memory-map M78 pav_tq_modes_flat rtl/pav_pkg.sv \
+	  rtl/if/pav_mode_rd_if.sv $(PROVE_RAM_FILES) rtl/tq/pav_tq_modes.sv dv/formal/pav_tq_modes_flat.sv
+
+# Mutant M102 against the quantizer, every partition by k-induction
+prove-m102:
+	bash dv/formal/prove_eqy.sh --memory-map M102 pav_tq_quant rtl/pav_pkg.sv rtl/tq/pav_tq_pkg.sv \
+	  rtl/tq/pav_tq_quant.sv
