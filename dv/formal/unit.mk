@@ -16,7 +16,7 @@ formal-%:
 	@command -v sby > /dev/null || { echo "FAIL formal: sby missing"; exit 1; }
 	python3 dv/formal/pav_formal_run.py dv/formal $(FORMAL_BUILD) --only $*
 
-.PHONY: prove-m30 prove-m35 prove-m37 prove-m47 prove-m71 prove-m78 prove-m83 prove-m89 \
+.PHONY: prove-m30 prove-m35 prove-m37 prove-m47 prove-m71 prove-m78 prove-m81 prove-m83 prove-m89 \
         prove-m102
 
 # Mutant M30 against the record path, unbounded by k-induction
@@ -56,16 +56,23 @@ prove-m89:
 	bash dv/formal/prove_eqy.sh M89 pav_rc_frame $(PROVE_RC_FILES) $(PROVE_RAM_FILES) \
 	  rtl/rc/pav_rc_history.sv rtl/rc/pav_rc_frame.sv
 
-# Mutant M71 against the intra 4x4 search, every partition by k-induction
+# Mutant M71 against the intra 4x4 search, every partition by k-induction,
+# with its unchanged mode and reconstruction stages as black boxes
 prove-m71:
-	bash dv/formal/prove_eqy.sh --memory-map M71 pav_intra4 rtl/pav_pkg.sv rtl/intra/pav_intra_pkg.sv \
-	  rtl/intra/pav_intra4_mode.sv rtl/intra/pav_intra4_recon.sv rtl/intra/pav_intra4.sv
+	bash dv/formal/prove_eqy.sh --memory-map --blackbox pav_intra4_mode --blackbox pav_intra4_recon \
+	  M71 pav_intra4 rtl/pav_pkg.sv rtl/intra/pav_intra_pkg.sv rtl/intra/pav_intra4_mode.sv \
+	  rtl/intra/pav_intra4_recon.sv rtl/intra/pav_intra4.sv
 
 # Mutant M78 against the intra 4x4 mode buffer, every partition by
 # k-induction
 prove-m78:
 	bash dv/formal/prove_eqy.sh --memory-map M78 pav_tq_modes_flat rtl/pav_pkg.sv \
 	  rtl/if/pav_mode_rd_if.sv $(PROVE_RAM_FILES) rtl/tq/pav_tq_modes.sv dv/formal/pav_tq_modes_flat.sv
+
+# Mutant M81 against the mode decision stage under the abort gap, unbounded
+# by k-induction
+prove-m81:
+	bash dv/formal/prove_m81.sh
 
 # Mutant M102 against the quantizer, every partition by k-induction
 prove-m102:
