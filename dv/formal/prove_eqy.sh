@@ -4,7 +4,8 @@
 # Equivalence proof of one mutant row by partitions
 # -----------------------------------------------------------------------------
 #
-# Usage: prove_eqy.sh [--memory-map] [--nomatch NAME]... [--merge PATTERN]... ID TOP FILE...
+# Usage: prove_eqy.sh [--memory-map] [--blackbox MODULE]... [--nomatch NAME]...
+#                     [--merge PATTERN]... ID TOP FILE...
 # Applies row ID of the mutant table to a copy of its file and proves with EQY
 # that module TOP read from FILE... (paths from the repository root, the row's
 # file among them) is equivalent to the same module read with the copy. Every
@@ -19,7 +20,10 @@
 # counter together with the register whose reads its range guards, while the
 # counter of both copies stays matched. --memory-map turns memories and ROMs
 # into flip-flops and logic on both sides, which the induction engine needs
-# when a read past an end or a case table became a memory.
+# when a read past an end or a case table became a memory. --blackbox reads
+# MODULE, which must be among the files and not the row's, as an empty module
+# with its ports in both copies, so its inputs are compared and its outputs
+# are shared.
 #
 # Prints PASS or FAIL and exits 0 only on PASS.
 
@@ -28,12 +32,14 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 nomatch=()
 merge=()
+blackbox=()
 map_memory=0
 while [ -n "${1:-}" ] && [ "${1#--}" != "$1" ]; do
   case $1 in
     --memory-map) map_memory=1; shift ;;
     --nomatch) nomatch+=("$2"); shift 2 ;;
     --merge) merge+=("$2"); shift 2 ;;
+    --blackbox) blackbox+=("$2"); shift 2 ;;
     *) echo "FAIL prove: unknown option $1"; exit 1 ;;
   esac
 done
@@ -71,11 +77,36 @@ text[line - 1] = text[line - 1].replace(old, new, 1)
 open(out, "w").write("\n".join(text))
 PY
 
+# Empty modules with the ports of each black box
+stubs=()
+for module in ${blackbox[@]+"${blackbox[@]}"}; do
+  stub=$work/${module}_stub.sv
+  for source in "$@"; do
+    [ "$source" != "$file" ] || continue
+    python3 - "$root/$source" "$module" "$stub" <<'PY' || true
+import re
+import sys
+path, module, out = sys.argv[1], sys.argv[2], sys.argv[3]
+match = re.search(r"^module %s\b.*?^\);" % module, open(path).read(), flags=re.S | re.M)
+if not match:
+    sys.exit(1)
+open(out, "w").write("(* blackbox *)\n" + match.group(0) + "\nendmodule\n")
+PY
+  done
+  [ -f "$stub" ] || { echo "FAIL $name: module $module not found"; exit 1; }
+  stubs+=("$stub")
+done
+
 gold=()
 gate=()
 found=0
 for source in "$@"; do
   [ -f "$root/$source" ] || { echo "FAIL $name: $source missing"; exit 1; }
+  skip=0
+  for module in ${blackbox[@]+"${blackbox[@]}"}; do
+    ! grep -q -E "^module $module\b" "$root/$source" || skip=1
+  done
+  [ $skip -eq 0 ] || continue
   gold+=("$root/$source")
   if [ "$source" = "$file" ]; then
     gate+=("$work/mutant/$(basename "$file")")
@@ -84,6 +115,8 @@ for source in "$@"; do
     gate+=("$root/$source")
   fi
 done
+gold+=(${stubs[@]+"${stubs[@]}"})
+gate+=(${stubs[@]+"${stubs[@]}"})
 [ $found -eq 1 ] || { echo "FAIL $name: $file is not among the sources"; exit 1; }
 
 {
