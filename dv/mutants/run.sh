@@ -51,7 +51,27 @@ open(path, "w").write("\n".join(text))
 PY
 then
   result=line-gone
-else
+fi
+
+# A row with a proof runs the proof first, and its test only when the proof
+# does not pass, because a test cannot kill a mutant that is equivalent
+proofs=$root/dv/mutants/proofs.tsv
+target=
+proof_failed=0
+if [ -f "$proofs" ] && grep -q -P "^$id\t" "$proofs"; then
+  target=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$proofs")
+fi
+if [ -n "$target" ] && [ "$result" != line-gone ]; then
+  if make -C "$root" "$target" > "$work/$id.proof.log" 2>&1; then
+    echo proven > "$work/$id.result"
+    rm -rf "$copy"
+    echo "PASS mutant $id ($unit $class): proven equivalent by make $target, test not run"
+    exit 0
+  fi
+  proof_failed=1
+fi
+
+if [ "$result" != line-gone ]; then
   log=$copy/run.log
   timeout "${MUTANT_TIMEOUT:-1200}" make -C "$copy" "$test" > "$log" 2>&1
   code=$?
@@ -78,10 +98,8 @@ if [ -f "$waivers" ] && grep -q -P "^$id\t" "$waivers"; then
   echo "PASS mutant $id ($unit $class): $result, waived"
   exit 0
 fi
-proofs=$root/dv/mutants/proofs.tsv
-if [ -f "$proofs" ] && grep -q -P "^$id\t" "$proofs"; then
-  target=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$proofs")
-  if make -C "$root" "$target" > "$work/$id.proof.log" 2>&1; then
+if [ -n "$target" ]; then
+  if [ $proof_failed -eq 0 ] && make -C "$root" "$target" > "$work/$id.proof.log" 2>&1; then
     echo "PASS mutant $id ($unit $class): $result, proven equivalent by make $target"
     exit 0
   fi
