@@ -81,6 +81,15 @@ if [ "$result" != line-gone ]; then
     result=timeout
   elif [ $code -eq 0 ]; then
     result=survived
+    # A further test of the row runs only on a survivor
+    further=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$root/dv/mutants/further.tsv" 2>/dev/null)
+    if [ -n "$further" ]; then
+      timeout "${MUTANT_TIMEOUT:-1200}" make -C "$copy" "$further" > "$copy/further.log" 2>&1
+      if grep -q -E '^FAIL |Assertion failed|watchdog' "$copy/further.log"; then
+        result=killed
+        test=$further
+      fi
+    fi
   elif ! grep -q -E '^(PASS|FAIL) ' "$log" && grep -q -E '%Error|error:' "$log"; then
     result=build-error
   else

@@ -20,3 +20,10 @@ $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 MUTANT_TESTS := $(shell awk -F'\t' 'NR > 1 && index(" $(MUTANT_UNITS) ", " " $$2 " ") \
                   { print "mutant-" $$1 ":" $$8 }' dv/mutants/table.tsv)
 $(foreach pair,$(MUTANT_TESTS),$(eval $(subst :,: ,$(pair))))
+
+# A further test of a row (further.tsv) passes on the design first as well
+MUTANT_FURTHER := $(shell awk -F'\t' 'NR > 1 { print "mutant-" $$1 ":" $$2 }' dv/mutants/further.tsv)
+$(foreach pair,$(MUTANT_FURTHER),$(eval $(subst :,: ,$(pair))))
+
+# Four-state run of the CABAC coder, a further test of M50
+include tools/poppy_cabac.mk
