@@ -333,42 +333,27 @@ Each line gives an open point and its reason.
 16. The two AXI read routing proofs of `make formal` are bounded (depths 18
     and 10), because the solver time grows steeply with depth, and
     `ctrl_abort` is proved by PDR.
-17. Deliberate test bugs M30, M35, M47, M83 and M89 of
-    `dv/mutants/table.tsv` survive their unit tests and are proved
-    equivalent to the design (`make prove-m30`, `prove-m35`, `prove-m47`,
-    `prove-m83`, `prove-m89`, listed in `dv/mutants/proofs.tsv`). M37
-    survives `make test-fme` and looks equivalent by reading, but its proof
-    (`make prove-m37`, PDR on the candidate selection) had not closed when
-    this list was written, so it stays in `dv/mutants/known.tsv`. M50
-    survives `make test-ec-cabac`: it makes the CABAC coder's leading-zero
-    loop read one bit past the end of the range, which two-state simulation
-    reads as 0. It is not equivalent once that bit is left free, as
-    synthesis may leave it, so only a four-state or gate-level run could
-    kill it. It is listed in `dv/mutants/known.tsv` as well. M95 survives
-    `make test-ec`: it sets the value of the zero-length raw element that
-    flushes the packer at the CABAC slice end, and a raw element leaves only
-    as many bytes as its length, so it looks equivalent by reading. No proof
-    has been run, and it is listed in `dv/mutants/known.tsv`.
-18. Deliberate test bugs M71, M78 and M81 of `dv/mutants/table.tsv` survive
-    `make test-intra`, `make test-tq` and `make test-md`. M71 adds a loop
-    pass that writes past the source block of the intra 4x4 search, and M78
-    writes a fifth left mode that does not exist. Both writes are dropped,
-    so both look equivalent, but no proof has been run. M81 keeps the cost
-    pipeline of mode decision from clearing on an abort. The early-abort case
-    of `make test-md` starts the next macroblock 12 cycles after the abort,
-    the earliest the control allows, and M81 survives it (the same case
-    kills it at a gap of two cycles). The proof `ctrl_abort` of `make formal`
-    covers the 11 quiet cycles after an abort, but no miter of the mode
-    decision unit under that gap has been run. All three are listed in
-    `dv/mutants/known.tsv`, and both waivers are used.
-    M102 of `make test-tq` writes a seventeenth product in the
-    transform's quantizer, which simulation drops. A proof for it did not
-    finish within ten minutes, and it is listed in `dv/mutants/known.tsv`.
-    M24 of `make test-intra` sets the finished flag of the 16x16 and chroma
-    scoring at every flush. The intra search writes its result only after the
-    longer intra 4x4 search, so the early flag is never seen. It looks
-    equivalent under that timing, but no proof has been run, and it is
-    listed in `dv/mutants/known.tsv`.
+17. Deliberate test bugs M30, M35, M37, M47, M71, M78, M81, M83, M89 and
+    M102 of `dv/mutants/table.tsv` survive their unit tests and are proved
+    equivalent to the design by the make targets listed with their methods
+    and assumptions in `dv/mutants/proofs.tsv` (`make prove-m37` and the
+    like). M81 is equivalent only under the abort gap of pipeline control
+    that the proof `ctrl_abort` of `make formal` shows, and its proof takes
+    the decision stage's use of the costs from a model of that stage. M24
+    survived `make test-intra` because the intra search waits for the longer
+    4x4 search, and the test now also drives the mode scoring on its own,
+    which kills it. M50 survives `make test-ec-cabac`, which reads a bit past
+    the end of a vector as 0, and is killed by the four-state run
+    `make test-4state-ec-cabac` that `dv/mutants/further.tsv` names for it,
+    so `make mutants` needs the simulator of `tools/` for that row.
+18. Deliberate test bug M95 of `dv/mutants/table.tsv` survives `make
+    test-ec`. It sets the value of the zero-length raw element that flushes
+    the packer at the CABAC slice end. The walk and the emitter pass a raw
+    element's value unchanged and the packer shifts it out by its length, so
+    it looks equivalent by reading, but no proof has been run, because a
+    miter would have to span the record queue, the emitter and the packer
+    of the entropy coder. It is listed in `dv/mutants/known.tsv`, and both
+    waivers are used.
 19. The sequence, intra 4x4, CABAC and rate groups of the top level run at
     seed 1 only.
 20. Place and route, equivalence checks of netlists and netlist simulation
