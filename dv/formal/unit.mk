@@ -17,7 +17,7 @@ formal-%:
 	python3 dv/formal/pav_formal_run.py dv/formal $(FORMAL_BUILD) --only $*
 
 .PHONY: prove-m30 prove-m35 prove-m37 prove-m47 prove-m71 prove-m78 prove-m81 prove-m83 prove-m89 \
-        prove-m102
+        prove-m95 prove-m102
 
 # Mutant M30 against the record path, unbounded by k-induction
 prove-m30:
@@ -78,3 +78,8 @@ prove-m81:
 prove-m102:
 	bash dv/formal/prove_eqy.sh --memory-map M102 pav_tq_quant rtl/pav_pkg.sv rtl/tq/pav_tq_pkg.sv \
 	  rtl/tq/pav_tq_quant.sv
+
+# Mutant M95 against the entropy coder's element path, unbounded by
+# k-induction
+prove-m95:
+	bash dv/formal/prove_m95.sh

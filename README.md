@@ -333,27 +333,22 @@ Each line gives an open point and its reason.
 16. The two AXI read routing proofs of `make formal` are bounded (depths 18
     and 10), because the solver time grows steeply with depth, and
     `ctrl_abort` is proved by PDR.
-17. Deliberate test bugs M30, M35, M37, M47, M71, M78, M81, M83, M89 and
-    M102 of `dv/mutants/table.tsv` survive their unit tests and are proved
-    equivalent to the design by the make targets listed with their methods
-    and assumptions in `dv/mutants/proofs.tsv` (`make prove-m37` and the
-    like). M81 is equivalent only under the abort gap of pipeline control
+17. Deliberate test bugs M30, M35, M37, M47, M71, M78, M81, M83, M89, M95
+    and M102 of `dv/mutants/table.tsv` survive their unit tests and are
+    proved equivalent to the design by the make targets listed with their
+    methods and assumptions in `dv/mutants/proofs.tsv` (`make prove-m37` and
+    the like). M81 is equivalent only under the abort gap of pipeline control
     that the proof `ctrl_abort` of `make formal` shows, and its proof takes
-    the decision stage's use of the costs from a model of that stage. M24
-    survived `make test-intra` because the intra search waits for the longer
-    4x4 search, and the test now also drives the mode scoring on its own,
-    which kills it. M50 survives `make test-ec-cabac`, which reads a bit past
-    the end of a vector as 0, and is killed by the four-state run
+    the decision stage's use of the costs from a model of that stage. M95 is
+    proved on the entropy coder's element path, which the proof checks is the
+    only reader of the changed element. `dv/mutants/known.tsv` is empty.
+18. Deliberate test bug M24 of `dv/mutants/table.tsv` survived `make
+    test-intra`, because the intra search waits for the longer 4x4 search,
+    and the test now also drives the mode scoring on its own, which kills
+    it. M50 survives `make test-ec-cabac`, which reads a bit past the end of
+    a vector as 0, and is killed by the four-state run
     `make test-4state-ec-cabac` that `dv/mutants/further.tsv` names for it,
     so `make mutants` needs the simulator of `tools/` for that row.
-18. Deliberate test bug M95 of `dv/mutants/table.tsv` survives `make
-    test-ec`. It sets the value of the zero-length raw element that flushes
-    the packer at the CABAC slice end. The walk and the emitter pass a raw
-    element's value unchanged and the packer shifts it out by its length, so
-    it looks equivalent by reading, but no proof has been run, because a
-    miter would have to span the record queue, the emitter and the packer
-    of the entropy coder. It is listed in `dv/mutants/known.tsv`, and both
-    waivers are used.
 19. The sequence, intra 4x4, CABAC and rate groups of the top level run at
     seed 1 only.
 20. Place and route, equivalence checks of netlists and netlist simulation
