@@ -1015,20 +1015,46 @@ M30    prove-m30  ``pav_tq_record``        miter, 24      no macroblock between 
                                                           frame start
 M35    prove-m35  ``median`` of            miter, no      none
                   ``pav_fme_pkg``          state
-M37    prove-m37  ``pav_fme_select``       miter, PDR     reset in the first
-                                                          cycle, one power-up
-                                                          state of both copies
+M37    prove-m37  ``pav_fme_select``       EQY, 4         none
 M47    prove-m47  ``pav_ec_cabac_arith``   miter, 8       BIN_START ahead of every
                                                           coded bin after a reset
                                                           or clear
+M71    prove-m71  ``pav_intra4``           EQY, 4         none
+M78    prove-m78  ``pav_tq_modes``         EQY, 4         line buffer on the unit
+                                                          clock
+M81    prove-m81  ``pav_md_cost`` with a   miter, 8       resets of 16 cycles or
+                  model of the decision                   more, no stage start in
+                  sequence                                reset or within 11
+                                                          cycles of an abort, one
+                                                          power-up state
 M83    prove-m83  ``pav_rc_mb``            EQY, 4         none
 M89    prove-m89  ``pav_rc_frame``         EQY, 4         none
+M95    prove-m95  element path of          miter, 3       reset in the first
+                  ``pav_ec``                              cycle, one power-up
+                                                          state but for the
+                                                          changed values
+M102   prove-m102 ``pav_tq_quant``         EQY, 4         none
 ====== ========== ======================== ============== ========================
 
-M35, M83 and M89 passed through ``make mutant-M35``, ``make mutant-M83``
-and ``make mutant-M89``, which run the unit test on the mutant copy and then
-the proof. The proof of M37 had not closed when this plan was written, so
-M37 stays in ``dv/mutants/known.tsv`` with the other survivors and their
-reasons. The mutant of M50 was run through the miter of prove-m47 with the
-bit past the end left free, and a bounded run found a difference at step 4,
-so M50 is not equivalent.
+The EQY proofs of M71, M78 and M102 map memories and ROMs to flip-flops and
+logic on both sides. The proof of M37 merges the row counter into the
+partition that loads the row sums, so that the induction sees the counter's
+range, and the proof of M71 reads the unchanged mode and reconstruction
+stages of the intra 4x4 search as black boxes, whose inputs are compared and
+whose outputs are shared. The miter of M81 runs each copy of the costs with
+its own model of how ``pav_md_decide`` starts, waits for and reads them, and
+the miter of M95 shows that the element path ignores the value of a raw
+element of length 0, while its script checks that the row changes only such
+a value and that nothing else reads the changed element. Both miters fail
+when their assumption is weakened (an abort gap of one cycle, a free value
+of raw elements of length 8).
+
+In ``make mutants`` a row with a proof runs its proof first and its test only
+when the proof does not pass. M24 is killed by the mode scoring case of
+``make test-intra``. M50 reads a bit past the end of a vector, which
+Verilator reads as 0, and is killed by its further test in
+``dv/mutants/further.tsv``, the four-state run ``make test-4state-ec-cabac``
+with the coder in two states from drawn values, which draws that bit as
+well. The rows M24, M37, M50, M78, M81, M95 and M102 were run with
+``dv/mutants/run.sh`` and pass, and M71 and M83 passed with their make
+targets. A full ``make mutants`` was not run after these changes.
