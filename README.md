@@ -342,7 +342,8 @@ Each line gives an open point and its reason.
     that the proof `ctrl_abort` of `make formal` shows, and its proof takes
     the decision stage's use of the costs from a model of that stage. M95 is
     proved on the entropy coder's element path, which the proof checks is the
-    only reader of the changed element. `dv/mutants/known.tsv` is empty.
+    only reader of the changed element. None of these rows stays in
+    `dv/mutants/known.tsv`.
 18. Deliberate test bug M24 of `dv/mutants/table.tsv` survived `make
     test-intra`, because the intra search waits for the longer 4x4 search,
     and the test now also drives the mode scoring on its own, which kills
