@@ -25,6 +25,7 @@
 # with its ports in both copies, so its inputs are compared and its outputs
 # are shared.
 #
+# PROOF_JOBS sets the number of partitions proved at once (2 when unset).
 # Prints PASS or FAIL and exits 0 only on PASS.
 
 set -euo pipefail
@@ -157,7 +158,7 @@ gate+=(${stubs[@]+"${stubs[@]}"})
   echo "engine smtbmc bitwuzla"
 } > "$work/$id.eqy"
 
-if (cd "$work" && eqy -f "$id.eqy" > eqy.log 2>&1) && grep -q "DONE (PASS" "$work/eqy.log"; then
+if (cd "$work" && eqy -j "${PROOF_JOBS:-2}" -f "$id.eqy" > eqy.log 2>&1) && grep -q "DONE (PASS" "$work/eqy.log"; then
   echo "PASS $name: $id is equivalent (every partition by induction, depth $depth)"
   exit 0
 fi
