@@ -39,7 +39,10 @@ test-axi       16 outstanding reads out of order, back-pressure, merge
 test-wcache    fill across row ends, clamping at all picture edges, stalls on
                unfilled slots, source fetch of odd sizes, both ranges
 test-ime       partition SADs, early skip, early exit, ties, range limits,
-               stalled ports
+               stalled ports; macroblocks left of a refresh column at 1, 3
+               and 7 (no early skip, candidates past the limit left out of
+               the coarse search and the refinement) against the model's
+               search
 test-fme       every candidate cost of every partition against the testbench's
                own bilinear SATD, final vectors and costs against the model,
                S2 predictor from the top neighbours, candidates out of range,
@@ -51,10 +54,13 @@ test-intra     16x16, chroma and 4x4 modes at every picture edge, all nine 4x4
                QP 0 to 51 under CAVLC and CABAC, top-row modes of I_NxN and
                other macroblocks, chroma rows after the last 4x4 block, reset
                between pictures, the stage budget at 1 to 2 cycles of port
-               latency
+               latency, block 5 of refresh-column macroblocks without modes 3
+               and 7 on diagonal stripes
 test-md        decisions with I_NxN against I_16x16 and the inter types in I and
                P pictures, ties, intra 4x4 modes in the decision, skip service,
-               skip and I_PCM re-decision, both ranges
+               skip and I_PCM re-decision, both ranges; macroblocks forced by
+               rate control left of a refresh column, coded as P_Skip or, with
+               the skip vector past the limit, as intra 16x16
 test-mc        every quarter and eighth position, far-off vectors, both ranges
 test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
                level clip, CAVLC length against the model kernels with
@@ -67,7 +73,8 @@ test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
                with final neighbours, top-row modes port
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
-               emulation prevention; CABAC frames through the binarizer and
+               emulation prevention, ``Hd`` of every frame against the
+               testbench's own count, once per frame; CABAC frames through the binarizer and
                coder against the model's coder (I and P, QP 0 to 51, I_PCM,
                levels past the CAVLC clip, cabac_zero_words, filler, an
                abort, a return to CAVLC), every macroblock bit count of rate
@@ -91,13 +98,19 @@ cabac-bin      bins: I and P frames of every macroblock type, P_Skip runs,
                of any size, stray fields in records, aborts, stalls on both
                sides
 test-rc        rate control through its interfaces against the arithmetic of
-               the model's rate control, reproduced in a DPI-C file: 624
+               the model's rate control, reproduced in a DPI-C file: 744
                pictures in fixed QP, CBR and VBR at random rates, CPB sizes,
-               frame rates of 1 to 255, QP ranges, bounds, sizes, skip counts
-               and macroblock bit counts; frame QP, filler, macroblock QP,
-               refresh flag and forced flag compared at every step; a CPB
-               driven past its size followed by a quiet scene; IDR raise,
-               filler cap, window cap and skip rule each reached; the unit
+               frame rates of 1 to 255, QP ranges, bounds, IPCM_LIMIT, sizes,
+               skip counts, macroblock bit counts and ``Hd``; frame QP,
+               filler, macroblock QP (lifted to 51 or not), refresh flag and
+               forced flag compared at every step; ``Hd`` up to 120 cycles
+               after frame start, macroblock 0 answered only after it; a CPB
+               driven past its size followed by a quiet scene; small CPBs in
+               CBR and VBR, with and without column refresh, with large
+               macroblocks and with small ones from a budget near the limit
+               at macroblock 0; IDR raise, filler cap, window cap, skip
+               rule, the lift and forced macroblocks in IDR pictures, in P
+               pictures and in the refresh column each reached; the unit
                clock stopped while idle
 test-top       register map, push rules, queues, interrupt, resets, races
 ============== =================================================================
@@ -653,11 +666,13 @@ are the following:
   ``(j - 1) mod W`` is intra in every row, where ``j`` counts the P pictures
   since the last IDR picture in the stream. In every W consecutive refreshing
   P pictures every column is wholly intra at least once.
-* Recovery. The stream is decoded from a chosen P picture on, with the
+* Recovery. The stream is decoded from each chosen P picture on, with the
   parameter sets of its IDR picture and nothing else before it (``ffmpeg -ec
-  0 -flags2 +showall``). Every picture from one refresh period (W P pictures)
-  after the start must equal the reconstruction. Messages of the decoder
-  about missing references are expected and kept in the log.
+  0 -flags2 +showall``). Every picture from the end of the first complete
+  refresh sweep (refresh columns 0 to W - 1) that begins at or after the
+  start must equal the reconstruction, and at least one picture must be
+  compared. Messages of the decoder about missing references are expected
+  and kept in the log.
 * Settings. Each picture has its job's size, is an IDR picture exactly when
   the size changes, and has its job's QP_I or QP_P as slice QP under fixed
   QP. The first picture of new rate settings has the slice QP with which
@@ -676,6 +691,7 @@ rc_static_after_pan_320x240      NumPy cut at 20, seeds 43 and 47  60     (2.1, 
 rc_detail_after_static_320x240   NumPy cut at 40, seeds 53 and 59  60     static, then (3.3, -2.7),
                                                                           0.6 degree, noise 6
 rc_pan_128x96                    NumPy camera, seed 61             24     (0.75, 0.5), noise 1
+rc_pan_176x96                    NumPy camera, seed 71             30     (2.5, -0.5), noise 1
 rc_pan_96x64                     NumPy camera, seed 67             6      (-1.5, 0.25), noise 1
 ================================ ================================= ====== ====================================
 
@@ -702,7 +718,14 @@ rc_cabac_cbr_pan_320x240             rc_long   rc_pan_320x240 under CABAC, CBR a
 rc_vbr_peak_128x96                   rc        rc_pan_128x96, VBR at a peak of 40 kbit/s, CPB 60     CPB
                                                kbit, well under what the scene needs
 rc_refresh_128x96                    rc        rc_pan_128x96 at fixed QP with REFRESH_ENABLE         refresh
-rc_refresh_recovery_128x96           rc        as rc_refresh_128x96, decoded from P picture 5        recovery
+rc_refresh_recovery_128x96           rc        as rc_refresh_128x96, decoded from P pictures 1, 5,   recovery
+                                               8 and 9
+rc_refresh_recovery_cabac_128x96     rc        as rc_refresh_128x96 under CABAC, decoded from P      recovery
+                                               pictures 3 and 8
+rc_refresh_recovery_176x96           rc        rc_pan_176x96 at fixed QP with REFRESH_ENABLE,        refresh,
+                                               decoded from P pictures 2 and 12                      recovery
+rc_refresh_recovery_cabac_176x96     rc        as rc_refresh_recovery_176x96 under CABAC, decoded    recovery
+                                               from P pictures 1 and 7
 rc_reconfig_queued                   rc        rc_pan_128x96 and then rc_pan_96x64, four jobs        settings,
                                                queued ahead: QP_P 30 and 34, CBR at 150 kbit/s with  refresh, CPB
                                                QP_P 24, VBR at 150 kbit/s with QP_P 32 and refresh
@@ -737,19 +760,18 @@ Case                                 Worst window      Lowest fullness     Fille
 ==================================== ================= =================== ================ ====== ========
 rc_cbr_pan_320x240                   -3.12%            394,482 of 500,000  1,541 in 14      0      0
 rc_cbr_static_after_pan_320x240      -3.12%            126,712 of 300,000  34,194 in 22     0      21
-rc_cbr_detail_after_static_320x240   +64.20%, not      71,512 of 300,000   35,936 in 22     0      27
+rc_cbr_detail_after_static_320x240   +64.16%, not      71,656 of 300,000   35,936 in 22     0      27
                                      checked
-rc_vbr_peak_320x240                  none              71,528 of 300,000   none             0      29
-rc_vbr_peak_128x96                   none              56,869 of 60,000    none             0      0
+rc_vbr_peak_320x240                  none              71,488 of 300,000   none             0      29
+rc_vbr_peak_128x96                   none              57,733 of 60,000    none             0      0
 rc_cabac_cbr_pan_320x240             -2.42%            406,602 of 500,000  1,428 in 1       0      0
 rc_cabac_cbr_pan_128x96              +3.34%            87,672 of 100,000   4,201 in 12      0      0
 rc_cabac_vbr_pan_128x96              none              79,128 of 150,000   none             0      0
 ==================================== ================= =================== ================ ====== ========
 
-The design step of ``make test-top-rc-long`` took 14 min 20 s of wall time
-on a shared machine under load (13 min 34 s of CPU time, 6.4 to 6.7 million
-cycles per case), and the model step about 1 min, both before
-rc_cabac_cbr_pan_320x240 was added (6,477,795 cycles on the design). The
+The design step of ``make test-top-rc-long`` takes 5.5 to 6.5 million cycles
+per case. It took 14 min 20 s of wall time on a shared machine under load,
+and about 34 min under heavy load, and the model step takes about 1 min. The
 group ``rc`` took 1 min 22 s of wall time on its own before its two CABAC
 cases were added (511,154 and 505,502 cycles).
 
@@ -858,8 +880,9 @@ Checker              Cover points
                      mode
 ``pav_intra4_chk``   each chosen 4x4 mode, chosen mode equal to, below and
                      above its predicted mode, a block with no neighbours, with
-                     the top only, with the left only, with all four, and with
-                     the top but no top-right samples
+                     the top only, with the left only, with all four, with
+                     the top but no top-right samples, and block 5 of a
+                     refresh-column macroblock below an unrefreshed one
 ``pav_ec_cabac_chk`` outstanding run over 64 bits, carry, run cut into
                      several pieces, command queue full, partial chunk
 ==================== =========================================================

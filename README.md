@@ -195,9 +195,9 @@ The following table gives the state of each part.
 | Entropy coder (CAVLC and CABAC), headers, ring writer | built | `make test-ec` |
 | CABAC arithmetic coder and context store | built, in the entropy coder | `make test-ec-cabac` |
 | CABAC binarizer | built, in the entropy coder | `make test-ec-cabac-bin` |
-| Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh; without the forced modes of the frame bit limit | `make test-rc`, `make test-top-rate` |
+| Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh, the QP 51 lift and forced flag of the frame bit limit | `make test-rc`, `make test-top-rate` |
 | Whole encoder, I and P pictures, CAVLC and CABAC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
-| Frame bit limit of rate control (QP lift and forced modes) | specified and modelled, not built | none |
+| Frame bit limit of rate control (QP lift and forced modes) | built in rate control, with `Hd` from the entropy coder; forced intra macroblocks without the transform's zero levels and mb_qp_delta 0 (known issues) | `make test-rc`, `make test-ec`, `make test-top-rc-group` |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac`, `make test-model-rate` |
 
 ## Measured results
@@ -225,7 +225,7 @@ per unit in `tools/README.rst`.
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 19 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, and the transform with intra 4x4, the CABAC bound and the luma DC change) and 0.04 ns (integer search), 0.10 ns for the intra search after intra 4x4, 0.05 ns for the entropy coder with both CABAC modules (its latest path runs in the ring writer) and 0.03 ns for the CABAC coder on its own, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.006 ns (intra search after the column refresh rule), 0.01 ns (the transform with intra 4x4, the CABAC bound and the luma DC change), 0.03 ns (integer search and mode decision after the column refresh changes, and the CABAC coder on its own), 0.05 ns for the entropy coder with both CABAC modules (its latest path runs in the ring writer), 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
 | Line and branch coverage of `rtl/` | 90% | 98.7% of lines, 97.8% of branches, 40 cover points hit, on the tree before intra 4x4, rate control and the CABAC integration were merged; the run on the final tree stopped at a failure (known issues) | `make coverage` |
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows from picture 10 on, design, CABAC, 128x96 pan at 100 kbit/s and 10 pictures per second | ±5% | +3.34% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rc-group` |
@@ -237,20 +237,20 @@ per unit in `tools/README.rst`.
 
 Each line gives an open point and its reason.
 
-1. The frame bit limit of rate control (the QP 51 lift and the forced modes
-   of `doc/encoder.rst` section 9.5) is specified and modelled in
-   `dv/model` but not built in the RTL. It needs the bits ahead of the slice
-   data (`Hd`) from the entropy coder and a zero-level path in the transform
-   for forced intra macroblocks. Rate control never asserts its forced flag,
-   so a picture that would need the limit differs from the model and can
-   make the decoder's buffer underflow. The unit test compares the flag with
-   0 only. The cases `rc_vbr_peak_128x96`, `rc_vbr_peak_320x240` and
-   `rc_cbr_detail_after_static_320x240` (section 3.7 of the test plan) pass
-   on the model and differ on the design where the model lifts the
-   macroblock QP to 51, and the design's stream of `rc_vbr_peak_320x240`
-   underflows the CPB at 8 pictures from picture 41 on. They are listed in
-   `dv/top/known_failures.tsv`. `make test-top-rc-long` is not part of
-   `make check` because its design step takes about 14 minutes.
+1. The frame bit limit of rate control (`doc/encoder.rst` section 9.5) is
+   built in rate control, with `Hd` from the entropy coder. `make test-rc`
+   compares the QP 51 lift and the forced flag with the model's arithmetic,
+   and the cases `rc_vbr_peak_128x96`, `rc_vbr_peak_320x240` and
+   `rc_cbr_detail_after_static_320x240` (section 3.7 of the test plan), in
+   which the model lifts the macroblock QP, are bit-exact with the model.
+   Mode decision codes a forced macroblock of a P picture outside the
+   refresh column as P_Skip. A forced macroblock of an IDR picture or of the
+   refresh column is coded intra 16x16, but the transform does not code it
+   with zero levels and mb_qp_delta 0 yet, so a picture with such a
+   macroblock differs from the model and can exceed its limit. No top-level
+   case forces a macroblock in the model's stream, so none shows this.
+   `make test-top-rc-long` is not part of `make check` because its design
+   step takes 14 to 34 minutes on a shared machine.
 2. Under CABAC, CBR and VBR run at the top level only in cases in which the
    model forces no macroblock (`rc_cabac_cbr_pan_128x96`,
    `rc_cabac_vbr_pan_128x96` and `rc_cabac_cbr_pan_320x240`, section 3.7 of
@@ -263,13 +263,17 @@ Each line gives an open point and its reason.
    `make test-top-streams`), so CABAC IDR pictures are larger than CAVLC
    ones at mid QP. The bound is what the specification prescribes, and a
    tighter one needs the context states, which the transform does not have.
-4. Column refresh does not let a decoder that starts at a P picture recover
-   within one refresh period (`rc_refresh_recovery_128x96`, listed as a
-   known failure of the model as well). The intra macroblocks of the
-   refresh column are predicted from the column to their left, which the
-   decoder has not refreshed yet, and inter prediction and deblocking carry
-   unrefreshed samples back into refreshed columns. The encoder
-   specification (section 9.6) sets no rule against either path.
+4. A decoder that starts at a P picture recovers from the end of the first
+   complete refresh sweep (refresh columns 0 to W - 1) that begins at or
+   after its start picture, so up to 2W - 1 P pictures after the start, not
+   within one refresh period (`doc/encoder.rst` section 9.6). The recovery
+   cases of section 3.7 of `doc/test_plan.rst` start in mid-sweep and at
+   sweep starts, at 8 and 11 columns, under CAVLC and CABAC, and pass on the
+   model and the design. The fallback of a forced macroblock left of the
+   refresh column (forced intra when its skip vector passes the limit) is
+   built in mode decision but checked by `make test-md` alone, because rate
+   control forces no macroblock yet (issue 1). The rate budget of the model
+   in this tree still reserves 8 bits, not 96, for such a macroblock.
 5. The clock enable of the transform misses the 20% target on the static
    scene: 46.5% of cycles (`make test-top-measure`, listed in
    `dv/top/known_failures.tsv` as `measure_static_enables`), while the
@@ -291,12 +295,16 @@ Each line gives an open point and its reason.
    cabac_init_idc 1 and 2 are checked by `make test-model` and by a
    comparison with a second listing of the standard's tables, not by a
    decoder.
-8. Under CABAC the reserve `a(k)` of `doc/encoder.rst` section 9.5, counted
-   as in section 7.5, does not bound every forced macroblock. A forced intra
-   macroblock with an mb_qp_delta outside -2..3 in an IDR picture (outside
-   -1..2 in a P picture) counts more than 96 bits, and a forced P_Skip that
-   is the last macroblock counts 16. The rule is kept until rate control is
-   revised for CABAC.
+8. The reserve `a(k)` of `doc/encoder.rst` section 9.5 covers the last
+   macroblock of a picture and, with column refresh, the columns up to the
+   refresh column, and a forced intra macroblock is specified with
+   mb_qp_delta 0. The model stops with an error when a forced macroblock
+   counts more than its reserve (section 9.2 counts). `make test-model` and
+   `make test-model-ffmpeg-cabac`, with 144 forced macroblocks under CABAC,
+   pass this check. The model still codes a forced intra macroblock at its
+   rate control QP, so under CABAC one with an mb_qp_delta outside -2..3 in
+   an IDR picture (outside -1..2 in a P picture) can count more than 96 bits
+   and stop the model. No model test reaches this.
 9. CBR holds the one-second band by the picture targets, the frame and
    macroblock QP and filler, and forces macroblocks only against CPB
    underflow (`doc/encoder.rst` sections 9.4 and 9.5). At a scene cut the
@@ -306,10 +314,11 @@ Each line gives an open point and its reason.
 10. An aborted frame is counted by rate control when the abort comes after
     the frame's access unit size has reached it, and the model is not run on
     such a case. No top-level case aborts a CBR or VBR frame.
-11. The setup margins at 96 MHz are small: 0.01 ns for mode decision and the
-    transform (whose latest path runs through the CABAC length report),
-    0.04 ns for the integer search, 0.05 ns for the entropy coder and
-    0.03 ns for the CABAC coder on its own (`make synth-ec`,
+11. The setup margins at 96 MHz are small: 0.006 ns for the intra search,
+    0.01 ns for the transform (whose latest path runs through the CABAC
+    length report), 0.03 ns for the integer search, mode decision and the
+    CABAC coder on its own, 0.05 ns for the entropy coder (`make synth-ime`,
+    `make synth-md`, `make synth-intra`, `make synth-ec`,
     `make synth-ec-cabac`). `make synth` as a whole has not been
     repeated on the merged tree; each unit was synthesized on its own after
     its last change (`tools/README.rst`).
@@ -326,7 +335,8 @@ Each line gives an open point and its reason.
     writes zero vectors with the largest cost into its entry. Mode decision
     chooses intra 16x16 for it by its forced-intra input. The refresh column
     runs at the top level in VBR (`make test-top-rate`) and at fixed QP
-    (`rc_refresh_128x96` of `make test-top-streams`).
+    (`rc_refresh_128x96` and the recovery cases of the group `rc` of
+    `make test-top-streams`).
 15. Source fidelity is checked on the design's reconstruction only in
     pictures where no edge is filtered, because the strong filter can move a
     sample by more than the quantization bounds. The model's pictures before
