@@ -3,8 +3,8 @@
 // Entropy coder element path with free zero-length raw values
 // -----------------------------------------------------------------------------
 
-// Two copies of the path from the walk job to the packed words, wired as in
-// pav_ec. Both take the same jobs, except that the value of an element of kind
+// Two copies of the path from the walk job to the packed words and the header
+// bit count, wired as in pav_ec. Both take the same jobs, except that the value of an element of kind
 // ELEM_RAW and length 0 is free in the second copy.
 module pav_ec_path_miter
   import pav_pkg::*;
@@ -13,6 +13,7 @@ module pav_ec_path_miter
     input logic                 clk,
     input logic                 rst_n,
     input logic                 clear,
+    input logic                 frame_start,
     input logic                 job_valid,
     input walk_job_t            job,
     input levels_t              job_levels,
@@ -63,45 +64,55 @@ module pav_ec_path_miter
   logic  mb_bits_valid_b;
   logic  [BITS_W-1:0] mb_bits_a;
   logic  [BITS_W-1:0] mb_bits_b;
+  logic  hdr_bits_valid_a;
+  logic  hdr_bits_valid_b;
+  logic  [BITS_W-1:0] hdr_bits_a;
+  logic  [BITS_W-1:0] hdr_bits_b;
   logic  busy_a;
   logic  busy_b;
 
   pav_ec_path_copy #(
-      .RECORD_DEPTH(RECORD_DEPTH),
-      .LEVEL_DEPTH (LEVEL_DEPTH)
+      .RECORD_DEPTH  (RECORD_DEPTH),
+      .LEVEL_DEPTH   (LEVEL_DEPTH)
   ) u_a (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (clear),
-      .job_valid    (job_valid),
-      .job_ready    (job_ready_a),
-      .job          (job),
-      .job_levels   (job_levels),
-      .word_valid   (word_valid_a),
-      .word_ready   (word_ready),
-      .word         (word_a),
-      .mb_bits_valid(mb_bits_valid_a),
-      .mb_bits      (mb_bits_a),
-      .busy         (busy_a)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .frame_start   (frame_start),
+      .job_valid     (job_valid),
+      .job_ready     (job_ready_a),
+      .job           (job),
+      .job_levels    (job_levels),
+      .word_valid    (word_valid_a),
+      .word_ready    (word_ready),
+      .word          (word_a),
+      .mb_bits_valid (mb_bits_valid_a),
+      .mb_bits       (mb_bits_a),
+      .hdr_bits_valid(hdr_bits_valid_a),
+      .hdr_bits      (hdr_bits_a),
+      .busy          (busy_a)
   );
 
   pav_ec_path_copy #(
-      .RECORD_DEPTH(RECORD_DEPTH),
-      .LEVEL_DEPTH (LEVEL_DEPTH)
+      .RECORD_DEPTH  (RECORD_DEPTH),
+      .LEVEL_DEPTH   (LEVEL_DEPTH)
   ) u_b (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (clear),
-      .job_valid    (job_valid),
-      .job_ready    (job_ready_b),
-      .job          (job_b),
-      .job_levels   (job_levels),
-      .word_valid   (word_valid_b),
-      .word_ready   (word_ready),
-      .word         (word_b),
-      .mb_bits_valid(mb_bits_valid_b),
-      .mb_bits      (mb_bits_b),
-      .busy         (busy_b)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .frame_start   (frame_start),
+      .job_valid     (job_valid),
+      .job_ready     (job_ready_b),
+      .job           (job_b),
+      .job_levels    (job_levels),
+      .word_valid    (word_valid_b),
+      .word_ready    (word_ready),
+      .word          (word_b),
+      .mb_bits_valid (mb_bits_valid_b),
+      .mb_bits       (mb_bits_b),
+      .hdr_bits_valid(hdr_bits_valid_b),
+      .hdr_bits      (hdr_bits_b),
+      .busy          (busy_b)
   );
 
   // ---------------------------------------------------------------------------
@@ -151,6 +162,14 @@ module pav_ec_path_miter
     same = same && (u_a.u_pack.mb_bits_valid == u_b.u_pack.mb_bits_valid);
     same = same && (u_a.u_pack.out_word == u_b.u_pack.out_word);
     same = same && (u_a.u_pack.out_valid == u_b.u_pack.out_valid);
+    same = same && (u_a.u_hdr_bits.armed == u_b.u_hdr_bits.armed);
+    same = same && (u_a.u_hdr_bits.partial == u_b.u_hdr_bits.partial);
+    same = same && (u_a.u_hdr_bits.partial_count == u_b.u_hdr_bits.partial_count);
+    same = same && (u_a.u_hdr_bits.zero_count == u_b.u_hdr_bits.zero_count);
+    same = same && (u_a.u_hdr_bits.bit_count == u_b.u_hdr_bits.bit_count);
+    same = same && (u_a.u_hdr_bits.prevented == u_b.u_hdr_bits.prevented);
+    same = same && (hdr_bits_valid_a == hdr_bits_valid_b);
+    same = same && (hdr_bits_a == hdr_bits_b);
   end
 
   logic started = 1'b0;
@@ -175,6 +194,8 @@ module pav_ec_path_miter
       assert (word_a == word_b);
       assert (mb_bits_valid_a == mb_bits_valid_b);
       assert (mb_bits_a == mb_bits_b);
+      assert (hdr_bits_valid_a == hdr_bits_valid_b);
+      assert (hdr_bits_a == hdr_bits_b);
       assert (busy_a == busy_b);
     end
   end

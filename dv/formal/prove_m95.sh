@@ -9,11 +9,12 @@
 # sends in END_FLUSH, a raw element of length 0, and pav_ec passes that
 # element to nothing but the walk job. The script checks both facts on the
 # text of the row and of pav_ec, then proves with SymbiYosys by k-induction
-# that the element path (walk, record and level queues, emitter and packer,
-# wired as in pav_ec) gives equal words, bit counts, handshakes and busy flags
-# for jobs that differ only in the values of raw elements of length 0. The
-# assumptions are a reset in the first cycle and one power-up state but for
-# those values. Prints PASS or FAIL and exits 0 only on PASS.
+# that the element path (walk, record and level queues, emitter, packer and
+# header bit count, wired as in pav_ec) gives equal words, bit counts,
+# handshakes and busy flags for jobs that differ only in the values of raw
+# elements of length 0. The assumptions are a reset in the first cycle and one
+# power-up state but for those values. Prints PASS or FAIL and exits 0 only
+# on PASS.
 
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -68,6 +69,7 @@ sources=(
   "$root/rtl/ec/pav_ec_walk.sv"
   "$root/rtl/ec/pav_ec_emit.sv"
   "$root/rtl/ec/pav_ec_pack.sv"
+  "$root/rtl/ec/pav_ec_hdr_bits.sv"
   "$root/dv/formal/pav_ec_path_copy.sv"
   "$root/dv/formal/pav_ec_path_miter.sv"
 )
