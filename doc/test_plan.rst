@@ -1095,5 +1095,7 @@ Verilator reads as 0, and is killed by its further test in
 ``dv/mutants/further.tsv``, the four-state run ``make test-4state-ec-cabac``
 with the coder in two states from drawn values, which draws that bit as
 well. The rows M24, M37, M50, M78, M81, M95 and M102 were run with
-``dv/mutants/run.sh`` and pass, and M71 and M83 passed with their make
-targets. A full ``make mutants`` was not run after these changes.
+``dv/mutants/run.sh`` and pass, and ``make mutant-M50`` passes with its
+prerequisites. On the tree merged with the frame bit limit and the column
+refresh, ``make prove-m71``, ``prove-m81`` and ``prove-m95`` were repeated
+and pass. A full ``make mutants`` was not run after these changes.
