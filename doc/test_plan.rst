@@ -58,9 +58,12 @@ test-intra     16x16, chroma and 4x4 modes at every picture edge, all nine 4x4
                and 7 on diagonal stripes
 test-md        decisions with I_NxN against I_16x16 and the inter types in I and
                P pictures, ties, intra 4x4 modes in the decision, skip service,
-               skip and I_PCM re-decision, both ranges; macroblocks forced by
-               rate control left of a refresh column, coded as P_Skip or, with
-               the skip vector past the limit, as intra 16x16
+               skip and I_PCM re-decision, both ranges, forced P_Skip and
+               forced intra 16x16 (also over the I_PCM limit) and the refresh
+               column, pictures coded by the model under CBR with a tight CPB,
+               where rate control forces macroblocks, and macroblocks forced
+               left of a refresh column, coded as P_Skip or, with the skip
+               vector past the limit, as forced intra 16x16
 test-mc        every quarter and eighth position, far-off vectors, both ranges
 test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
                level clip, CAVLC length against the model kernels with
@@ -70,7 +73,9 @@ test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
                I_PCM re-coding under both entropy modes and at QP 0, the
                intra 4x4 closed loop in all nine modes at every picture edge
                with and without top-right samples, prediction-mode syntax
-               with final neighbours, top-row modes port
+               with final neighbours, top-row modes port, forced intra 16x16
+               (every level 0, mb_qp_delta 0, QP_Y,PRED) under both entropy
+               modes, P_Skip SADs with prediction rows in random order
 test-dbk       every bS value and filter path, disable modes, offsets
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
                emulation prevention, ``Hd`` of every frame against the
@@ -121,7 +126,8 @@ one of the seven availability cases of the 4x4 blocks does not occur in the
 expected results. The same cases are cover points of the bound checker.
 The transform testbench fails when an intra 4x4 mode never occurs, when modes
 3 and 7 do not occur both with and without top-right samples, or when a coded
-mode never equals or never differs from its predicted mode.
+mode never equals or never differs from its predicted mode. The modes and the
+top-right cases are also cover points of the transform's bound checker.
 
 ``make test-model-ffmpeg-cabac`` decodes the model's CABAC streams (I and P
 at QP 0, 26 and 51, I_PCM inside a slice, P_Skip runs, escape codes,
@@ -993,11 +999,15 @@ Checker              Cover points
                      refresh-column macroblock below an unrefreshed one
 ``pav_ec_cabac_chk`` outstanding run over 64 bits, carry, run cut into
                      several pieces, command queue full, partial chunk
+``pav_tq_chk``       each 4x4 mode in the transform's closed loop, a block
+                     without left samples, without top samples, with the
+                     left only, and modes 3 and 7 with and without top-right
+                     samples
 ==================== =========================================================
 
 The cases of the window cache, integer and fractional search, mode decision,
-motion compensation, transform, deblocking and entropy coder tests have no
-cover points yet.
+motion compensation, deblocking and entropy coder tests, and those of the
+transform outside its intra 4x4 loop, have no cover points yet.
 
 4.4 Results
 -----------
@@ -1162,20 +1172,48 @@ M30    prove-m30  ``pav_tq_record``        miter, 24      no macroblock between 
                                                           frame start
 M35    prove-m35  ``median`` of            miter, no      none
                   ``pav_fme_pkg``          state
-M37    prove-m37  ``pav_fme_select``       miter, PDR     reset in the first
-                                                          cycle, one power-up
-                                                          state of both copies
+M37    prove-m37  ``pav_fme_select``       EQY, 4         none
 M47    prove-m47  ``pav_ec_cabac_arith``   miter, 8       BIN_START ahead of every
                                                           coded bin after a reset
                                                           or clear
+M71    prove-m71  ``pav_intra4``           EQY, 4         none
+M78    prove-m78  ``pav_tq_modes``         EQY, 4         line buffer on the unit
+                                                          clock
+M81    prove-m81  ``pav_md_cost`` with a   miter, 8       resets of 16 cycles or
+                  model of the decision                   more, no stage start in
+                  sequence                                reset or within 11
+                                                          cycles of an abort, one
+                                                          power-up state
 M83    prove-m83  ``pav_rc_mb``            EQY, 4         none
 M89    prove-m89  ``pav_rc_frame``         EQY, 4         none
+M95    prove-m95  element path of          miter, 3       reset in the first
+                  ``pav_ec``                              cycle, one power-up
+                                                          state but for the
+                                                          changed values
+M102   prove-m102 ``pav_tq_quant``         EQY, 4         none
 ====== ========== ======================== ============== ========================
 
-M35, M83 and M89 passed through ``make mutant-M35``, ``make mutant-M83``
-and ``make mutant-M89``, which run the unit test on the mutant copy and then
-the proof. The proof of M37 had not closed when this plan was written, so
-M37 stays in ``dv/mutants/known.tsv`` with the other survivors and their
-reasons. The mutant of M50 was run through the miter of prove-m47 with the
-bit past the end left free, and a bounded run found a difference at step 4,
-so M50 is not equivalent.
+The EQY proofs of M71, M78 and M102 map memories and ROMs to flip-flops and
+logic on both sides. The proof of M37 merges the row counter into the
+partition that loads the row sums, so that the induction sees the counter's
+range, and the proof of M71 reads the unchanged mode and reconstruction
+stages of the intra 4x4 search as black boxes, whose inputs are compared and
+whose outputs are shared. The miter of M81 runs each copy of the costs with
+its own model of how ``pav_md_decide`` starts, waits for and reads them, and
+the miter of M95 shows that the element path ignores the value of a raw
+element of length 0, while its script checks that the row changes only such
+a value and that nothing else reads the changed element. Both miters fail
+when their assumption is weakened (an abort gap of one cycle, a free value
+of raw elements of length 8).
+
+In ``make mutants`` a row with a proof runs its proof first and its test only
+when the proof does not pass. M24 is killed by the mode scoring case of
+``make test-intra``. M50 reads a bit past the end of a vector, which
+Verilator reads as 0, and is killed by its further test in
+``dv/mutants/further.tsv``, the four-state run ``make test-4state-ec-cabac``
+with the coder in two states from drawn values, which draws that bit as
+well. The rows M24, M37, M50, M78, M81, M95 and M102 were run with
+``dv/mutants/run.sh`` and pass, and ``make mutant-M50`` passes with its
+prerequisites. On the tree merged with the frame bit limit and the column
+refresh, ``make prove-m71``, ``prove-m81`` and ``prove-m95`` were repeated
+and pass. A full ``make mutants`` was not run after these changes.

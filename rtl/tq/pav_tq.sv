@@ -6,7 +6,9 @@
 module pav_tq
   import pav_tq_pkg::*;
 #(
-    parameter int MAX_WIDTH = 1920
+    parameter int MAX_WIDTH      = 1920,
+    // Read by the bound checker only
+    parameter int SEARCH_RANGE_X = 64
 ) (
     input logic                 clk,
     input logic                 rst_n,
@@ -103,7 +105,9 @@ module pav_tq
   logic                         length_request;
   logic                         length_done;
   logic                         pcm_active;
-  logic                         copy_active;
+  logic                         pred_copy;
+  logic                         sad_row_valid;
+  logic                         sad_done;
   logic                         outputs_quiet;
   logic                         commit;
   logic       [ROW_INDEX_W-1:0] src_row_request;
@@ -125,7 +129,6 @@ module pav_tq
       .take_redecision    (take_redecision),
       .avail_top          (avail_top),
       .last_in_row        (mb.last_in_row),
-      .mb_type            (dec_type),
       .is_intra16         (is_intra16),
       .is_intra4          (is_intra4),
       .src_req_valid      (src.req_valid),
@@ -133,6 +136,7 @@ module pav_tq
       .src_req_row        (src_row_request),
       .src_resp_valid     (src.resp_valid),
       .resp_count         (resp_count),
+      .sad_row_valid      (sad_row_valid),
       .own_line_req       (own_line_req),
       .own_line_right     (own_line_right),
       .own_line_resp_valid(own_line_resp_valid),
@@ -143,13 +147,16 @@ module pav_tq
       .line_write         (line_write),
       .finish_step        (finish_step),
       .pred_valid         (pred.valid),
+      .pred_row           (pred.row),
       .pred_ready         (pred.ready),
+      .pred_copy          (pred_copy),
       .row_count          (row_count),
       .issue_valid        (issue_valid),
       .issue_tag          (issue_tag),
       .dp_idle            (dp_idle),
       .dc_start           (dc_start),
       .dc_done            (dc_done),
+      .sad_done           (sad_done),
       .strip_y            (strip_y),
       .loop_load          (loop_load),
       .loop_strip_start   (loop_strip_start),
@@ -158,7 +165,6 @@ module pav_tq
       .length_request     (length_request),
       .length_done        (length_done),
       .pcm_active         (pcm_active),
-      .copy_active        (copy_active),
       .outputs_quiet      (outputs_quiet),
       .commit             (commit)
   );
@@ -296,7 +302,6 @@ module pav_tq
   logic                             chroma_dc_nonzero;
   logic                             chroma_ac_nonzero;
   logic [pav_pkg::SYNTAX_WORDS-1:0] dp_coded_words;
-  logic [                ROW_W-1:0] copy_row_data;
   logic                             dp_rst_n;
 
   assign dp_rst_n = rst_n && !frame.abort;
@@ -306,6 +311,7 @@ module pav_tq
       .rst_n            (dp_rst_n),
       .mb_intra         (is_intra),
       .mb_clip          (clip_levels),
+      .mb_zero_levels   (decided.forced_intra16),
       .qp_luma          (qp_luma_split),
       .qp_chroma        (qp_chroma_split),
       .luma_dc_enable   (is_intra16),
@@ -313,6 +319,8 @@ module pav_tq
       .src_valid        (src.resp_valid && !pcm_active),
       .src_row          (resp_count[1:0]),
       .src_data         (src.resp_data),
+      .sad_row_valid    (sad_row_valid),
+      .sad_row          (resp_count),
       .pred_row_valid   (pred.ready && pred.valid),
       .pred_row         (pred.row),
       .pred_row_data    (pred.data),
@@ -328,8 +336,6 @@ module pav_tq
       .loop_recon_x     (loop_recon_x),
       .loop_recon_y     (strip_y),
       .loop_recon       (loop_recon),
-      .copy_row         (row_count),
-      .copy_row_data    (copy_row_data),
       .issue_valid      (issue_valid),
       .issue_tag        (issue_tag),
       .idle             (dp_idle),
@@ -348,7 +354,8 @@ module pav_tq
       .coded_words      (dp_coded_words),
       .sad_luma         (sad_luma),
       .sad_cb           (sad_cb),
-      .sad_cr           (sad_cr)
+      .sad_cr           (sad_cr),
+      .sad_done         (sad_done)
   );
 
   // ---------------------------------------------------------------------------
@@ -376,9 +383,9 @@ module pav_tq
       .src_resp_valid   (src.resp_valid),
       .src_resp_data    (src.resp_data),
       .resp_count       (resp_count),
-      .copy_active      (copy_active),
-      .row_count        (row_count),
-      .copy_row_data    (copy_row_data),
+      .copy_active      (pred_copy),
+      .row_count        (pred.row),
+      .copy_row_data    (pred.data),
       .dp_row_valid     (dp_row_valid),
       .dp_row_index     (dp_row_index),
       .dp_row_data      (dp_row_data),

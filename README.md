@@ -214,7 +214,7 @@ per unit in `tools/README.rst`.
 | Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 338.9 cycles | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
 | Entropy stage under CABAC, P frames of 640x360 at 60-cycle latency | 360 cycles per macroblock | 45.2 cycles from start to done | `make test-top-measure` |
-| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 18.5%, fractional search 0.0%, intra search 0.8%, transform 46.5% (one missed) | `make test-top-measure` |
+| Search, intra and transform enables on a static scene | 20% of cycles each | integer search 18.7%, fractional search 0.0%, intra search 0.8%, transform 19.6% | `make test-top-measure` |
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 318 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
 | Intra search with intra 4x4, S2 | 340 cycles | 306 cycles at 1-cycle ports, 310 at 1 to 2 cycles with 10% stalls, 385 with up to 92% stalls | `make test-intra` |
@@ -282,13 +282,6 @@ Each line gives an open point and its reason.
    built in mode decision but checked by `make test-md` alone, because rate
    control forces no macroblock yet (issue 1). The rate budget of the model
    in this tree still reserves 8 bits, not 96, for such a macroblock.
-5. The clock enable of the transform misses the 20% target on the static
-   scene: 46.5% of cycles (`make test-top-measure`, listed in
-   `dv/top/known_failures.tsv` as `measure_static_enables`), while the
-   integer search takes 18.5%, the fractional search 0.0% and the intra
-   search 0.8%. Every P macroblock of the scene is early-skipped, but the
-   transform fetches the six source strips of each macroblock one after
-   another and keeps its gate open meanwhile.
 6. The window banks grant the integer search port first, and motion
    compensation and the fractional search take turns after it. With every
    reader at full rate (`make test-wcache`), motion compensation and
@@ -330,15 +323,10 @@ Each line gives an open point and its reason.
     `make synth-ec-cabac`). `make synth` as a whole has not been
     repeated on the merged tree; each unit was synthesized on its own after
     its last change (`tools/README.rst`).
-12. The synthesis warning check of `make synth` waives a read past the end
-    of an array in the transform and constant register bits in several
-    units, listed in `tools/synth_waivers.tsv`. Those of the transform are
-    listed as not fixed yet. The constant bits of the window cache, the
-    integer search and the fractional search stay waived with their reasons,
-    because they are pipeline bits that the arithmetic or the port fixes.
-13. The transform has no search-range parameter and asserts no range on the
-    decision vectors. Mode decision, motion compensation, the integer search
-    and the fractional search assert the configured range.
+12. The synthesis warning check of `make synth` waives constant register
+    bits in several units, listed with their reasons in
+    `tools/synth_waivers.tsv`. Most are pipeline bits that the arithmetic or
+    the port fixes, 109 of them in the transform.
 14. A forced intra macroblock is not searched by the fractional search, which
     writes zero vectors with the largest cost into its entry. Mode decision
     chooses intra 16x16 for it by its forced-intra input. The refresh column
@@ -352,50 +340,29 @@ Each line gives an open point and its reason.
 16. The two AXI read routing proofs of `make formal` are bounded (depths 18
     and 10), because the solver time grows steeply with depth, and
     `ctrl_abort` is proved by PDR.
-17. Deliberate test bugs M30, M35, M47, M83 and M89 of
-    `dv/mutants/table.tsv` survive their unit tests and are proved
-    equivalent to the design (`make prove-m30`, `prove-m35`, `prove-m47`,
-    `prove-m83`, `prove-m89`, listed in `dv/mutants/proofs.tsv`). M37
-    survives `make test-fme` and looks equivalent by reading, but its proof
-    (`make prove-m37`, PDR on the candidate selection) had not closed when
-    this list was written, so it stays in `dv/mutants/known.tsv`. M50
-    survives `make test-ec-cabac`: it makes the CABAC coder's leading-zero
-    loop read one bit past the end of the range, which two-state simulation
-    reads as 0. It is not equivalent once that bit is left free, as
-    synthesis may leave it, so only a four-state or gate-level run could
-    kill it. It is listed in `dv/mutants/known.tsv` as well. M95 survives
-    `make test-ec`: it sets the value of the zero-length raw element that
-    flushes the packer at the CABAC slice end, and a raw element leaves only
-    as many bytes as its length, so it looks equivalent by reading. No proof
-    has been run, and it is listed in `dv/mutants/known.tsv`.
-18. Deliberate test bugs M71, M78 and M81 of `dv/mutants/table.tsv` survive
-    `make test-intra`, `make test-tq` and `make test-md`. M71 adds a loop
-    pass that writes past the source block of the intra 4x4 search, and M78
-    writes a fifth left mode that does not exist. Both writes are dropped,
-    so both look equivalent, but no proof has been run. M81 keeps the cost
-    pipeline of mode decision from clearing on an abort. The early-abort case
-    of `make test-md` starts the next macroblock 12 cycles after the abort,
-    the earliest the control allows, and M81 survives it (the same case
-    kills it at a gap of two cycles). The proof `ctrl_abort` of `make formal`
-    covers the 11 quiet cycles after an abort, but no miter of the mode
-    decision unit under that gap has been run. All three are listed in
-    `dv/mutants/known.tsv`, and both waivers are used.
-    M102 of `make test-tq` writes a seventeenth product in the
-    transform's quantizer, which simulation drops. A proof for it did not
-    finish within ten minutes, and it is listed in `dv/mutants/known.tsv`.
-    M24 of `make test-intra` sets the finished flag of the 16x16 and chroma
-    scoring at every flush. The intra search writes its result only after the
-    longer intra 4x4 search, so the early flag is never seen. It looks
-    equivalent under that timing, but no proof has been run, and it is
-    listed in `dv/mutants/known.tsv`.
+17. Deliberate test bugs M30, M35, M37, M47, M71, M78, M81, M83, M89, M95
+    and M102 of `dv/mutants/table.tsv` survive their unit tests and are
+    proved equivalent to the design by the make targets listed with their
+    methods and assumptions in `dv/mutants/proofs.tsv` (`make prove-m37` and
+    the like). M81 is equivalent only under the abort gap of pipeline control
+    that the proof `ctrl_abort` of `make formal` shows, and its proof takes
+    the decision stage's use of the costs from a model of that stage. M95 is
+    proved on the entropy coder's element path, which the proof checks is the
+    only reader of the changed element. None of these rows stays in
+    `dv/mutants/known.tsv`.
+18. Deliberate test bug M24 of `dv/mutants/table.tsv` survived `make
+    test-intra`, because the intra search waits for the longer 4x4 search,
+    and the test now also drives the mode scoring on its own, which kills
+    it. M50 survives `make test-ec-cabac`, which reads a bit past the end of
+    a vector as 0, and is killed by the four-state run
+    `make test-4state-ec-cabac` that `dv/mutants/further.tsv` names for it,
+    so `make mutants` needs the simulator of `tools/` for that row.
 19. The sequence, intra 4x4, CABAC and rate groups of the top level run at
     seed 1 only.
 20. Place and route, equivalence checks of netlists and netlist simulation
     are not set up.
 21. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
-22. The transform has no cover points for its intra 4x4 loop, and
-    `make test-tq` counts the same cases from its expected results instead.
 23. `make coverage` fails on the final tree: under the coverage build,
     `make test-rc` stops at cycle 5,216,705 on the assertion `a_bits_idle` of
     the rate control checker (an access unit size arrives while the frame
