@@ -870,11 +870,11 @@ Case                                 Pictures Forced   Forced   Forced   Lifted 
 rc_cbr_detail_after_static_320x240   60       0        0        0        2        281
 rc_vbr_peak_320x240                  60       0        0        0        3        659
 rc_vbr_peak_128x96                   24       0        0        0        24       1,033
-rc_forced_cbr_quiet_128x96           16       16       301      143      16       324
-rc_forced_vbr_quiet_128x96           16       16       306      143      16       319
-rc_forced_cbr_quiet_176x144          12       12       563      206      12       419
+rc_forced_cbr_quiet_128x96           16       16       301      141      16       326
+rc_forced_vbr_quiet_128x96           16       16       302      143      16       323
+rc_forced_cbr_quiet_176x144          12       12       561      206      12       421
 rc_forced_vbr_quiet_176x144          12       2        5        86       12       1,087
-rc_forced_cbr_cut_128x96             16       5        49       73       16       632
+rc_forced_cbr_cut_128x96             16       5        34       73       16       647
 ==================================== ======== ======== ======== ======== ======== ========
 
 The design step of ``make test-top-rc-long`` takes 5.5 to 6.5 million cycles

@@ -244,25 +244,19 @@ Each line gives an open point and its reason.
    `rc_cbr_detail_after_static_320x240` (section 3.7 of the test plan), in
    which the model lifts the macroblock QP, are bit-exact with the model.
    Mode decision codes a forced macroblock of a P picture outside the
-   refresh column as P_Skip. A forced macroblock of an IDR picture or of the
-   refresh column is coded intra 16x16, but the transform does not code it
-   with zero levels and mb_qp_delta 0 yet, so a picture with such a
-   macroblock differs from the model and can exceed its limit. The five
+   refresh column as P_Skip, and a forced macroblock of an IDR picture or
+   of the refresh column as intra 16x16 without levels. The five
    forced-mode cases of the group `rc` (`rc_forced_cbr_quiet_128x96`,
    `rc_forced_vbr_quiet_128x96`, `rc_forced_cbr_quiet_176x144`,
-   `rc_forced_vbr_quiet_176x144` and `rc_forced_cbr_cut_128x96`, section 3.7
-   of the test plan) force most macroblocks of their IDR pictures in the
-   model's stream. On the design each IDR picture is 16 to 108 times the
-   model's and differs from byte 48 to 71 on, and the design's stream
-   underflows the CPB in two of them. They are listed in
-   `dv/top/known_failures.tsv`.
-   `make test-top-rc-long` is not part of `make check` because its design
+   `rc_forced_vbr_quiet_176x144` and `rc_forced_cbr_cut_128x96`), which
+   force macroblocks in IDR and P pictures under CAVLC and CABAC, are
+   bit-exact with the model. `make test-top-rc-long` is not part of `make check` because its design
    step takes 14 to 34 minutes on a shared machine.
-2. Under CABAC, CBR and VBR match the model at the top level only in cases
-   in which the model forces no macroblock (`rc_cabac_cbr_pan_128x96`,
-   `rc_cabac_vbr_pan_128x96`, `rc_cabac_cbr_pan_320x240` and the random
-   reconfiguration cases, section 3.7 of the test plan), because forced
-   intra macroblocks are not coded as specified yet (issue 1). The bit
+2. Under CABAC, CBR and VBR run at the top level in the pans
+   `rc_cabac_cbr_pan_128x96`, `rc_cabac_vbr_pan_128x96` and
+   `rc_cabac_cbr_pan_320x240`, in which the model forces no macroblock, and
+   in the forced-mode cases `rc_forced_vbr_quiet_128x96` and
+   `rc_forced_cbr_quiet_176x144` (section 3.7 of the test plan). The bit
    count of the entropy coder equals `bits(k)` of the encoder specification
    (section 9.2) under both entropy modes (`make test-ec`).
 3. Under CABAC the I_PCM check uses the bound of `doc/encoder.rst` section
