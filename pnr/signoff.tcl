@@ -1,0 +1,60 @@
+# -----------------------------------------------------------------------------
+# signoff.tcl
+# Routing and corner timing figures of the final layout
+# -----------------------------------------------------------------------------
+
+# Runs at the end of the final report, on the extracted parasitics, and writes
+# one "name value" line per figure to signoff.txt in the reports folder.
+
+set signoff_file [open $::env(REPORTS_DIR)/signoff.txt w]
+
+# -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+
+# A signal net with two or more pins must carry routed wire
+set signal_nets 0
+set unrouted_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted_nets
+    puts "unrouted net [$net getName]"
+  }
+}
+
+puts $signoff_file "signal_nets   $signal_nets"
+puts $signoff_file "unrouted_nets $unrouted_nets"
+
+# -----------------------------------------------------------------------------
+# Timing
+# -----------------------------------------------------------------------------
+
+foreach corner $::env(CORNERS) {
+  set setup [worst_slack -max -corner $corner]
+  set hold  [worst_slack -min -corner $corner]
+  puts $signoff_file [format "setup_slack_%-5s %.4f" $corner $setup]
+  puts $signoff_file [format "hold_slack_%-5s  %.4f" $corner $hold]
+
+  report_checks -path_delay max -corner $corner -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/signoff_setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/signoff_hold_$corner.rpt
+}
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+
+# Each port but the clock needs a minimum and a maximum delay, rise and fall
+set port_delays [check_setup -verbose -no_input_delay -no_output_delay]
+puts $signoff_file "port_delays   [expr {$port_delays ? "complete" : "missing"}]"
+
+close $signoff_file
