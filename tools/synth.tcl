@@ -36,7 +36,12 @@ set_reset_inputs rst_n
 set_thread_count 2
 read_sdc $sdc
 
-synthesize
+# Inner stages guide the equivalence check of the layout
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES)} {
+  synthesize -stages $out/stages
+} else {
+  synthesize
+}
 
 # -----------------------------------------------------------------------------
 # Reports and netlist

@@ -157,6 +157,9 @@ SYN_MACROS    = $(basename $(notdir $(filter $(RTL)/lib/sram_models/RM_IHPSG13_%
 SYN_MACRO_LIB = $(foreach macro,$(SYN_MACROS),$(SYN_KIT)/sg13g2_sram/lib/$(macro)_slow_1p08V_125C.lib)
 SYN_LIBS      = $(SYN_CELL_LIB) $(SYN_MACRO_LIB)
 
+# Inner stages of synthesis for the equivalence check of the layout (1)
+SYN_STAGES ?= 0
+
 # Arrays over this size must sit in SRAM macros behind the RAM wrappers
 SYN_MEMORY_BITS ?= 4096
 
@@ -177,6 +180,7 @@ SYN_mc_PARAMS     :=
 SYN_dbk_PARAMS    := MAX_WIDTH=1920 DATA_W=128
 SYN_ec_PARAMS     := MAX_WIDTH=1920 DATA_W=128
 SYN_rc_PARAMS     :=
+SYN_top_PARAMS    := MAX_WIDTH=1920 SEARCH_RANGE_X=64 AXI_DATA_WIDTH=128
 
 # Modules built ahead of the unit top that will instantiate them, each with the
 # file list of its unit. They run on their own target, outside make synth.
@@ -191,36 +195,43 @@ SYN_tq_SHARED := $(addprefix $(RTL)/ec/,pav_ec_pkg.sv pav_ec_nc.sv pav_ec_coeff_
                  pav_ec_total_zeros_tab.sv pav_ec_run_before_tab.sv pav_ec_cbp_tab.sv) \
                  $(addprefix $(RTL)/intra/,pav_intra_pkg.sv pav_intra4_recon.sv)
 
-# Design sources of a unit, with the clock gate wrapper on its cell branch
-syn_sources = $(filter-out $(CELL_SOURCES),$(shell sh syn/flist.sh $(RTL)/pav_common.f) \
+# Each word once, in the order of its first place
+syn_unique = $(if $(1),$(firstword $(1)) $(call syn_unique,$(filter-out $(firstword $(1)),$(1))))
+
+# Design sources of a unit, with the clock gate wrapper on its cell branch. The
+# top-level list repeats the common one.
+syn_sources = $(call syn_unique,$(filter-out $(CELL_SOURCES),$(shell sh syn/flist.sh $(RTL)/pav_common.f) \
               $(SYN_$(1)_SHARED) \
-              $(shell sh syn/flist.sh $(RTL)/pav_$(or $(SYN_$(1)_LIST),$(1)).f)) \
+              $(shell sh syn/flist.sh $(RTL)/pav_$(or $(SYN_$(1)_LIST),$(1)).f))) \
               $(RTL)/lib/pav_clk_gate.sv
 
 # Units whose file list is in the tree, in pipeline order
 SYN_UNITS := $(foreach unit,ctrl axi wcache ime fme intra md tq mc dbk ec rc,$(if $(wildcard $(RTL)/pav_$(unit).f),$(unit)))
 
-.PHONY: synth $(addprefix synth-,$(SYN_UNITS) $(SYN_EXTRA_UNITS))
+# The whole design, synthesized after its units
+SYN_WHOLE := top
+
+.PHONY: synth $(addprefix synth-,$(SYN_UNITS) $(SYN_EXTRA_UNITS) $(SYN_WHOLE))
 
 # Every unit runs, then the table is written and the target fails if a unit
 # has no netlist, misses the clock or has a warning that is not waived
 synth:
 	@mkdir -p $(SYN_BUILD)
-	@failed=; for unit in $(SYN_UNITS); do \
+	@failed=; for unit in $(SYN_UNITS) $(SYN_WHOLE); do \
 	  $(MAKE) --no-print-directory synth-$$unit || failed="$$failed $$unit"; \
 	done; \
-	sh tools/synth_table.sh $(SYN_BUILD) $(SYN_UNITS) > $(SYN_BUILD)/summary.rst; table=$$?; \
+	sh tools/synth_table.sh $(SYN_BUILD) $(SYN_UNITS) $(SYN_WHOLE) > $(SYN_BUILD)/summary.rst; table=$$?; \
 	cat $(SYN_BUILD)/summary.rst; \
 	if [ -n "$$failed" ] || [ $$table -ne 0 ]; then echo "FAIL synth:$$failed"; exit 1; fi; \
-	echo "PASS synth ($(words $(SYN_UNITS)) units)"
+	echo "PASS synth ($(words $(SYN_UNITS)) units and the whole design)"
 
-$(addprefix synth-,$(SYN_UNITS) $(SYN_EXTRA_UNITS)): synth-%:
+$(addprefix synth-,$(SYN_UNITS) $(SYN_EXTRA_UNITS) $(SYN_WHOLE)): synth-%:
 	@rm -rf $(SYN_BUILD)/$*
 	@mkdir -p $(SYN_BUILD)/$*
 	@command -v $(GATESYN) > /dev/null || { echo "FAIL synth-$*: synthesis tool missing"; exit 1; }
 	@for file in $(SYN_LIBS) $(SYN_TECH_LEF); do \
 	  [ -f $$file ] || { echo "FAIL synth-$*: no $$file"; exit 1; }; done
-	$(GATESYN) tools/synth.tcl pav_$* $(SYN_BUILD)/$* $(SYN_SDC) $(SYN_TECH_LEF) "$(SYN_LIBS)" \
+	SYN_STAGES=$(SYN_STAGES) $(GATESYN) tools/synth.tcl pav_$* $(SYN_BUILD)/$* $(SYN_SDC) $(SYN_TECH_LEF) "$(SYN_LIBS)" \
 	  "$(SYN_$*_PARAMS)" $(SYN_MEMORY_BITS) $(call syn_sources,$*) \
 	  > $(SYN_BUILD)/$*/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/$*/synth.log; echo "FAIL synth-$*"; exit 1; }
 	@grep "FLOW-04[026]" $(SYN_BUILD)/$*/synth.log
@@ -242,3 +253,9 @@ synth-ec-cabac:
 	@grep "FLOW-04[026]" $(SYN_BUILD)/ec_cabac/synth.log
 	@sh tools/synth_warnings.sh $(SYN_BUILD)/ec_cabac/synth.log ec_cabac $(SYN_WAIVERS)
 	@sh tools/synth_table.sh $(SYN_BUILD) ec_cabac
+
+# -----------------------------------------------------------------------------
+# Layout, equivalence and netlist simulation
+# -----------------------------------------------------------------------------
+
+include tools/pnr.mk

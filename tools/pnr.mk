@@ -1,0 +1,137 @@
+# -----------------------------------------------------------------------------
+# pnr.mk
+# Layout, equivalence and netlist simulation commands
+# -----------------------------------------------------------------------------
+
+LAYPNR    ?= laypnr
+EQCHECK   ?= eqcheck
+FLOW_HOME ?= /opt/orfs/flow
+
+PNR_BUILD  := $(BUILD)/pnr
+PNR_CONFIG := pnr/config.mk
+
+# Units laid out by make pnr, small and settled ones first
+PNR_UNITS ?= ctrl axi dbk
+
+# 1 synthesizes each unit again before its layout, 0 takes the last netlist
+PNR_SYNTH ?= 1
+
+# Unit whose synthesized netlist is simulated from X
+PNR_SIM_UNIT ?= ctrl
+
+PNR_THREADS := 2
+EQ_BUDGET   := 1800
+
+# Every unit with a file list can be laid out alone (make pnr-UNIT)
+PNR_ALL_UNITS = $(SYN_UNITS)
+
+pnr_work    = $(abspath $(PNR_BUILD)/$(1))
+pnr_results = $(call pnr_work,$(1))/results/ihp-sg13g2/$(1)/base
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_ALL_UNITS)) $(addprefix pnr-eq-,$(PNR_ALL_UNITS)) pnr-sim
+
+# Each unit is laid out and checked, then one netlist is simulated; the
+# target fails if any step did
+pnr:
+	@mkdir -p $(PNR_BUILD)
+	@failed=; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed pnr-$$unit"; \
+	  $(MAKE) --no-print-directory pnr-eq-$$unit || failed="$$failed pnr-eq-$$unit"; \
+	done; \
+	$(MAKE) --no-print-directory pnr-sim || failed="$$failed pnr-sim"; \
+	cat $(PNR_BUILD)/*/summary.txt $(PNR_BUILD)/sim/summary.txt 2> /dev/null; \
+	if [ -n "$$failed" ]; then echo "FAIL pnr:$$failed"; exit 1; fi; \
+	echo "PASS pnr ($(words $(PNR_UNITS)) units)"
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+
+# The stock flow runs on the router with the synthesized netlist. Make
+# variables of this call are cleared, so that none reaches the flow.
+$(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
+	@command -v $(LAYPNR) > /dev/null || { echo "FAIL pnr-$*: router missing"; exit 1; }
+	@[ -f $(FLOW_HOME)/Makefile ] || { echo "FAIL pnr-$*: no flow in $(FLOW_HOME)"; exit 1; }
+	@if [ "$(PNR_SYNTH)" = 1 ]; then $(MAKE) --no-print-directory synth-$* SYN_STAGES=1 || exit 1; fi
+	@[ -f $(SYN_BUILD)/$*/pav_$*.v ] || { echo "FAIL pnr-$*: no netlist"; exit 1; }
+	@rm -rf $(PNR_BUILD)/$*
+	@mkdir -p $(PNR_BUILD)/$*
+	MAKEFLAGS= MAKELEVEL= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  WORK_HOME=$(call pnr_work,$*) OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) \
+	  PNR_UNIT=$* PNR_NETLIST=$(abspath $(SYN_BUILD)/$*/pav_$*.v) \
+	  > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/$*/flow.log; echo "FAIL pnr-$*: flow"; exit 1; }
+	@sh tools/pnr_check.sh $(call pnr_work,$*) $* | tee $(PNR_BUILD)/$*/check.txt; \
+	  grep -q "^PASS" $(PNR_BUILD)/$*/check.txt
+	@grep -v "^PASS\|^FAIL" $(PNR_BUILD)/$*/check.txt > $(PNR_BUILD)/$*/summary.txt
+
+# -----------------------------------------------------------------------------
+# Equivalence of the routed netlist
+# -----------------------------------------------------------------------------
+
+# The checker refuses inputs in its working folder, so they lie in in/ below it.
+# Synthesis merges registers that hold the same value from reset on, so the
+# registers are free and both designs start from two cycles of reset, guided
+# by the inner stages of synthesis.
+$(addprefix pnr-eq-,$(PNR_ALL_UNITS)): pnr-eq-%:
+	@command -v $(EQCHECK) > /dev/null || { echo "FAIL pnr-eq-$*: equivalence checker missing"; exit 1; }
+	@[ -f $(call pnr_results,$*)/6_final.v ] || { echo "FAIL pnr-eq-$*: no routed netlist"; exit 1; }
+	@[ -d $(SYN_BUILD)/$*/stages ] || { echo "FAIL pnr-eq-$*: no synthesis stages"; exit 1; }
+	@rm -rf $(PNR_BUILD)/$*/eq
+	@mkdir -p $(PNR_BUILD)/$*/eq/in
+	$(GATESYN) ref --top pav_$* $(addprefix --lib ,$(SYN_LIBS)) -D PAV_ICG_CELL \
+	  $(addprefix -G ,$(SYN_$*_PARAMS)) -o $(PNR_BUILD)/$*/eq/in/ref.v \
+	  --findings $(PNR_BUILD)/$*/eq/findings.txt $(call syn_sources,$*) \
+	  > $(PNR_BUILD)/$*/eq/ref.log 2>&1 || { tail -20 $(PNR_BUILD)/$*/eq/ref.log; echo "FAIL pnr-eq-$*: reference"; exit 1; }
+	@cp $(call pnr_results,$*)/6_final.v $(PNR_BUILD)/$*/eq/in/net.v
+	@cp -r $(SYN_BUILD)/$*/stages $(PNR_BUILD)/$*/eq/in/st
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: 'pav_$*'"; \
+	   echo "verilog_design2_top: 'pav_$*'"; \
+	   libs=; for lib in $(SYN_LIBS); do libs="$$libs'$$lib', "; done; \
+	   echo "liberty_files: [$${libs%, }]"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk']"; \
+	   echo "mode: reset"; \
+	   echo "reset: {rst_n: 0}"; \
+	   echo "reset_cycles: 2"; \
+	   echo "hints: ['in/st']"; \
+	   echo "threads: $(PNR_THREADS)"; \
+	   echo "budget_wall_s: $(EQ_BUDGET)"; \
+	   echo "report_json: 'report.json'"; \
+	   echo "log_file: 'eq.log'"; } > $(PNR_BUILD)/$*/eq/job.yaml
+	@cd $(PNR_BUILD)/$*/eq && $(EQCHECK) --config job.yaml > run.log 2>&1; status=$$?; \
+	  verdict=$$(grep -o "Verdict: .*" run.log | tail -1); \
+	  echo "$* equivalence exit $$status $$verdict" > summary.txt; \
+	  if [ $$status -ne 0 ]; then echo "FAIL pnr-eq-$*: exit $$status $$verdict"; exit 1; fi; \
+	  echo "PASS pnr-eq-$*: $$verdict"
+	@cat $(PNR_BUILD)/$*/eq/summary.txt >> $(PNR_BUILD)/$*/summary.txt
+
+# -----------------------------------------------------------------------------
+# Netlist simulation from X
+# -----------------------------------------------------------------------------
+
+PNR_CELL_MODELS := $(SYN_KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v \
+                   $(SYN_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+
+# The synthesized netlist runs four-state from X, with the kit's cell models
+# and the project's SRAM models, and without timing
+pnr-sim:
+	@command -v $(POPPY) > /dev/null || { echo "FAIL pnr-sim: simulator missing"; exit 1; }
+	@[ -f $(SYN_BUILD)/$(PNR_SIM_UNIT)/pav_$(PNR_SIM_UNIT).v ] || { echo "FAIL pnr-sim: no netlist"; exit 1; }
+	@rm -rf $(PNR_BUILD)/sim
+	@mkdir -p $(PNR_BUILD)/sim
+	python3 syn/netlist_reset_tb.py $(SYN_BUILD)/$(PNR_SIM_UNIT)/pav_$(PNR_SIM_UNIT).v pav_$(PNR_SIM_UNIT) \
+	  $(PNR_BUILD)/sim/pav_$(PNR_SIM_UNIT)_reset_tb.sv
+	timeout 900 $(POPPY) sim -nospecify --threads 1 --build-threads 1 --seed 1 \
+	  --top pav_$(PNR_SIM_UNIT)_reset_tb $(PNR_CELL_MODELS) $(filter-out $(RTL)/lib/pav_clk_gate.sv,$(CELL_SOURCES)) \
+	  $(SYN_BUILD)/$(PNR_SIM_UNIT)/pav_$(PNR_SIM_UNIT).v $(PNR_BUILD)/sim/pav_$(PNR_SIM_UNIT)_reset_tb.sv \
+	  > $(PNR_BUILD)/sim/run.log 2>&1; status=$$?; \
+	  grep "^X \|^outputs\|^unknown" $(PNR_BUILD)/sim/run.log; \
+	  { echo "$(PNR_SIM_UNIT) reset from X exit $$status"; grep "^unknown" $(PNR_BUILD)/sim/run.log; } \
+	    > $(PNR_BUILD)/sim/summary.txt; \
+	  if [ $$status -ne 0 ] || ! grep -q "^PASS reset from X" $(PNR_BUILD)/sim/run.log; then \
+	    tail -5 $(PNR_BUILD)/sim/run.log; echo "FAIL pnr-sim"; exit 1; fi
+	@echo "PASS pnr-sim ($(PNR_SIM_UNIT))"
