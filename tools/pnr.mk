@@ -6,6 +6,7 @@
 LAYPNR    ?= laypnr
 EQCHECK   ?= eqcheck
 FLOW_HOME ?= /opt/orfs/flow
+FLOW_MAKE ?= make
 
 PNR_BUILD  := $(BUILD)/pnr
 PNR_CONFIG := pnr/config.mk
@@ -39,7 +40,7 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-eq-$$unit || failed="$$failed pnr-eq-$$unit"; \
 	done; \
 	$(MAKE) --no-print-directory pnr-sim || failed="$$failed pnr-sim"; \
-	cat $(PNR_BUILD)/*/summary.txt $(PNR_BUILD)/sim/summary.txt 2> /dev/null; \
+	cat $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/summary.txt) $(PNR_BUILD)/sim/summary.txt 2> /dev/null; \
 	if [ -n "$$failed" ]; then echo "FAIL pnr:$$failed"; exit 1; fi; \
 	echo "PASS pnr ($(words $(PNR_UNITS)) units)"
 
@@ -48,7 +49,8 @@ pnr:
 # -----------------------------------------------------------------------------
 
 # The stock flow runs on the router with the synthesized netlist. Make
-# variables of this call are cleared, so that none reaches the flow.
+# variables of this call are cleared, so that none reaches the flow, and the
+# flow is started by plain make, so that make -n does not run it.
 $(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
 	@command -v $(LAYPNR) > /dev/null || { echo "FAIL pnr-$*: router missing"; exit 1; }
 	@[ -f $(FLOW_HOME)/Makefile ] || { echo "FAIL pnr-$*: no flow in $(FLOW_HOME)"; exit 1; }
@@ -56,7 +58,7 @@ $(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
 	@[ -f $(SYN_BUILD)/$*/pav_$*.v ] || { echo "FAIL pnr-$*: no netlist"; exit 1; }
 	@rm -rf $(PNR_BUILD)/$*
 	@mkdir -p $(PNR_BUILD)/$*
-	MAKEFLAGS= MAKELEVEL= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	MAKEFLAGS= MAKELEVEL= $(FLOW_MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
 	  WORK_HOME=$(call pnr_work,$*) OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) \
 	  PNR_UNIT=$* PNR_NETLIST=$(abspath $(SYN_BUILD)/$*/pav_$*.v) \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/$*/flow.log; echo "FAIL pnr-$*: flow"; exit 1; }
