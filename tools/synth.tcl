@@ -33,7 +33,11 @@ read_rtl {*}$read_options {*}$sources
 set_design_rules -same_polarity
 set_memory_limit $memory_bits
 set_reset_inputs rst_n
-set_thread_count 2
+if {[info exists ::env(SYN_THREADS)] && $::env(SYN_THREADS) ne ""} {
+  set_thread_count $::env(SYN_THREADS)
+} else {
+  set_thread_count 2
+}
 read_sdc $sdc
 
 # Inner stages guide the equivalence check of the layout

@@ -159,6 +159,7 @@ SYN_LIBS      = $(SYN_CELL_LIB) $(SYN_MACRO_LIB)
 
 # Inner stages of synthesis for the equivalence check of the layout (1)
 SYN_STAGES ?= 0
+SYN_THREADS ?= 2
 
 # Arrays over this size must sit in SRAM macros behind the RAM wrappers
 SYN_MEMORY_BITS ?= 4096
@@ -231,7 +232,7 @@ $(addprefix synth-,$(SYN_UNITS) $(SYN_EXTRA_UNITS) $(SYN_WHOLE)): synth-%:
 	@command -v $(GATESYN) > /dev/null || { echo "FAIL synth-$*: synthesis tool missing"; exit 1; }
 	@for file in $(SYN_LIBS) $(SYN_TECH_LEF); do \
 	  [ -f $$file ] || { echo "FAIL synth-$*: no $$file"; exit 1; }; done
-	SYN_STAGES=$(SYN_STAGES) $(GATESYN) tools/synth.tcl pav_$* $(SYN_BUILD)/$* $(SYN_SDC) $(SYN_TECH_LEF) "$(SYN_LIBS)" \
+	SYN_STAGES=$(SYN_STAGES) SYN_THREADS=$(SYN_THREADS) $(GATESYN) tools/synth.tcl pav_$* $(SYN_BUILD)/$* $(SYN_SDC) $(SYN_TECH_LEF) "$(SYN_LIBS)" \
 	  "$(SYN_$*_PARAMS)" $(SYN_MEMORY_BITS) $(call syn_sources,$*) \
 	  > $(SYN_BUILD)/$*/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/$*/synth.log; echo "FAIL synth-$*"; exit 1; }
 	@grep "FLOW-04[026]" $(SYN_BUILD)/$*/synth.log
