@@ -20,6 +20,7 @@ module pav_rc_chk
     // verilator lint_on UNUSEDSIGNAL
     // Entropy coder
     input logic                           frame_bits_valid,
+    input logic                           size_held,
     input logic                           filler_valid,
     input logic        [BYTE_COUNT_W-1:0] filler_bytes,
     input logic                           bits_push,
@@ -85,9 +86,9 @@ module pav_rc_chk
   a_frame_start_idle :
   assert property (frame_start |-> frame_idle);
 
-  // The frame model takes the access unit size only while idle
-  a_bits_idle :
-  assert property (frame_bits_valid |-> frame_idle);
+  // A size that arrives while the frame model is busy waits, one at a time
+  a_bits_single :
+  assert property (frame_bits_valid |-> !size_held);
 
   a_bits_room :
   assert property (bits_push |-> !bits_full);
@@ -145,6 +146,9 @@ module pav_rc_chk
   c_skip_held :
   cover property (skip_held);
 
+  c_size_held :
+  cover property (size_held);
+
 endmodule
 
 bind pav_rc pav_rc_chk u_pav_rc_chk (
@@ -157,6 +161,7 @@ bind pav_rc pav_rc_chk u_pav_rc_chk (
     .frame_idle(u_frame.state == u_frame.F_IDLE),
     .cfg(frame.cfg),
     .frame_bits_valid(rc.frame_bits_valid),
+    .size_held(u_frame.size_held),
     .filler_valid(rc.filler_valid),
     .filler_bytes(rc.filler_bytes),
     .bits_push(u_mb.u_bits.push),

@@ -447,6 +447,22 @@ module pav_rc_frame
 
   assign stepped = $signed({3'b000, qp_state}) + (QP_W + 3)'(step);
 
+  // A size that meets the frame start preparation waits for the idle state
+  logic size_held;
+  logic size_valid;
+
+  assign size_valid = bits_valid || size_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      size_held <= 1'b0;
+    end else if (state == F_IDLE && !request && !frame_start) begin
+      size_held <= 1'b0;
+    end else if (bits_valid) begin
+      size_held <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
@@ -476,7 +492,7 @@ module pav_rc_frame
               mul_start <= 1'b1;
               state     <= F_PREP_TOTAL;
             end
-          end else if (bits_valid && rate_on) begin
+          end else if (size_valid && rate_on) begin
             mul_start <= 1'b1;
             state     <= F_BITS;
           end
@@ -626,8 +642,8 @@ module pav_rc_frame
         end else if (frame_start) begin
           mul_a <= target;
           mul_b <= mb_count;
-        end else if (bits_valid) begin
-          mul_a <= TARGET_W'(bits);
+        end else if (size_valid) begin
+          mul_a <= TARGET_W'(size_held ? size : bits);
           mul_b <= COUNT_MB_W'(pic_fps);
         end
       end
@@ -691,7 +707,7 @@ module pav_rc_frame
   end
 
   always_ff @(posedge clk) begin
-    if (state == F_IDLE && bits_valid) begin
+    if (bits_valid) begin
       size         <= bits;
       skip_count   <= skipped;
       filler_count <= '0;
@@ -746,6 +762,6 @@ module pav_rc_frame
 
   // Pulses are cleared on the unit clock, so they keep the gate open
   assign busy = (state != F_IDLE) || request_held || mul_start || mul_busy || mul_done ||
-      div_start || div_busy || div_done || qp_valid || filler_valid || history_busy;
+      div_start || div_busy || div_done || qp_valid || filler_valid || history_busy || size_held;
 
 endmodule
