@@ -87,14 +87,16 @@ cabac-bin      bins: I and P frames of every macroblock type, P_Skip runs,
                of any size, stray fields in records, aborts, stalls on both
                sides
 test-rc        rate control through its interfaces against the arithmetic of
-               the model's rate control, reproduced in a DPI-C file: 624
+               the model's rate control, reproduced in a DPI-C file: 632
                pictures in fixed QP, CBR and VBR at random rates, CPB sizes,
                frame rates of 1 to 255, QP ranges, bounds, sizes, skip counts
                and macroblock bit counts; frame QP, filler, macroblock QP,
                refresh flag and forced flag compared at every step; a CPB
-               driven past its size followed by a quiet scene; IDR raise,
-               filler cap, window cap and skip rule each reached; the unit
-               clock stopped while idle
+               driven past its size followed by a quiet scene; CBR pictures
+               of one macroblock whose access unit size arrives during the
+               frame start multiplications; IDR raise, filler cap, window
+               cap and skip rule each reached; the unit clock stopped while
+               idle
 test-top       register map, push rules, queues, interrupt, resets, races
 ============== =================================================================
 

@@ -107,6 +107,9 @@ module pav_rc_tb
       end \
     end
 
+  // Draws go in statements of their own, never in an operand of ||, && or ?:.
+  // The plain build evaluates such a call even where the operator skips it
+  // and the coverage build does not, so one seed gave two stimuli.
   function automatic int pick(input int low, input int high);
     return low + ($urandom % (high - low + 1));
   endfunction
@@ -128,10 +131,13 @@ module pav_rc_tb
 
   task automatic new_config(input bit first);
     int rate_kind;
+    bit resize;
     rate_kind = pick(0, 9);
     coding.rc_mode = rc_mode_e'(rate_kind < 2 ? 0 : rate_kind < 7 ? 1 : 2);
     rate_kind = pick(0, 5);
-    coding.rc_frame_rate = 8'(rate_kind < 3 ? pick(1, 8) : rate_kind == 3 ? 255 : pick(9, 40));
+    if (rate_kind < 3) coding.rc_frame_rate = 8'(pick(1, 8));
+    else if (rate_kind == 3) coding.rc_frame_rate = 8'd255;
+    else coding.rc_frame_rate = 8'(pick(9, 40));
     coding.rc_bitrate    = 32'(pick(20_000, 4_000_000));
     if (pick(0, 9) == 0) coding.rc_bitrate = 32'hffff_0000 + 32'(pick(0, 65535));
     coding.rc_cpb_size   = 32'(longint'(coding.rc_bitrate) * pick(1, 40) / 8);
@@ -145,7 +151,9 @@ module pav_rc_tb
     coding.qp_max      = 6'(pick(int'(coding.qp_min), 51));
     coding.qp_i        = 6'(pick(0, 51));
     coding.qp_p        = 6'(pick(0, 51));
-    if (first || pick(0, 2) == 0) begin
+    resize = first;
+    if (!first) resize = (pick(0, 2) == 0);
+    if (resize) begin
       width_mbs  = pick(1, 22);
       height_mbs = pick(1, 18);
     end
@@ -161,6 +169,7 @@ module pav_rc_tb
     int     per_mb;
     int     count;
     int     skipped;
+    bit     push;
 
     // Frame QP
     coding.refresh_enable = 1'(pick(0, 2) != 0);
@@ -217,7 +226,10 @@ module pav_rc_tb
     spent  = 0;
     pushed = 0;
     for (int n = 0; n < count; n++) begin
-      while (pushed <= n - DELAY || (pushed < n && pick(0, 3) == 0)) begin
+      forever begin
+        push = (pushed <= n - DELAY);
+        if (!push && pushed < n) push = (pick(0, 3) == 0);
+        if (!push) break;
         rc.mb_bits_valid = 1'b1;
         rc.mb_bits       = BITS_W'(bits_after[pushed]);
         @(negedge clk);
@@ -259,7 +271,8 @@ module pav_rc_tb
     // Access unit size, then filler in CBR
     size = 8 * ((spent + pick(0, 7)) / 8 + pick(8, 60));
     if (pick(0, 30) == 0) size = 8 * pick(1, 20);
-    skipped = pick(0, 3) == 0 ? pick(count / 2, count) : pick(0, count / 2);
+    if (pick(0, 3) == 0) skipped = pick(count / 2, count);
+    else skipped = pick(0, count / 2);
     expected_filler = pav_rc_ref_end(size, skipped);
     rc.frame_bits_valid = 1'b1;
     rc.frame_bits       = BITS_W'(size);
@@ -296,6 +309,7 @@ module pav_rc_tb
   int filler_capped;
   int window_capped;
   int skip_held;
+  int early_sizes;
 
   initial begin
     idr_raised    = 0;
@@ -303,6 +317,7 @@ module pav_rc_tb
     filler_capped = 0;
     window_capped = 0;
     skip_held     = 0;
+    early_sizes   = 0;
   end
 
   always @(posedge dut.clk_unit) begin
@@ -312,6 +327,7 @@ module pav_rc_tb
       if (dut.u_pav_rc_chk.filler_capped) filler_capped++;
       if (dut.u_pav_rc_chk.window_capped) window_capped++;
       if (dut.u_pav_rc_chk.skip_held) skip_held++;
+      if (rc.frame_bits_valid && !dut.u_pav_rc_chk.frame_idle) early_sizes++;
     end
   end
 
@@ -364,7 +380,11 @@ module pav_rc_tb
       if (coding.rc_mode == RC_CBR) cbr_pictures++;
       run_picture(idr);
       idr = (pick(0, 24) == 0);
-      if (pick(0, 9) == 0) scene = pick(0, 3) == 0 ? 16 : pick(0, 1) == 0 ? 1 : 4;
+      if (pick(0, 9) == 0) begin
+        if (pick(0, 3) == 0) scene = 16;
+        else if (pick(0, 1) == 0) scene = 1;
+        else scene = 4;
+      end
       if (pick(0, 60) == 0) begin
         new_config(1'b0);
         idr = 1'b1;
@@ -388,6 +408,23 @@ module pav_rc_tb
       run_picture(idr);
       idr = 1'b0;
     end
+    // CBR pictures of one macroblock, whose access unit size arrives while the
+    // frame start multiplications still run
+    new_config(1'b1);
+    coding.rc_mode       = RC_CBR;
+    coding.rc_frame_rate = 8'd30;
+    coding.rc_bitrate    = 32'd100_000;
+    coding.rc_cpb_size   = 32'd50_000;
+    coding.qp_min        = 6'd10;
+    coding.qp_max        = 6'd40;
+    width_mbs            = 1;
+    height_mbs           = 1;
+    scene                = 4;
+    idr                  = 1'b1;
+    for (int picture = 0; picture < 8; picture++) begin
+      run_picture(idr);
+      idr = 1'b0;
+    end
     $display("pav_rc_tb: reference capped the filler in %0d pictures, %0d with a full history",
              pav_rc_ref_capped(), pav_rc_ref_full());
     $display("pav_rc_tb: %0d pictures (%0d CBR or VBR, %0d CBR), %0d macroblocks, %0d with filler",
@@ -396,9 +433,10 @@ module pav_rc_tb
              lowered_mbs, forced_intra_mbs);
     $display("pav_rc_tb: %0d IDR raised, %0d filler capped, %0d window capped, %0d skip held",
              idr_raised, filler_capped, window_capped, skip_held);
+    $display("pav_rc_tb: %0d access unit sizes during frame start", early_sizes);
     if (errors == 0 && cbr_pictures > 0 && raised_mbs > 0 && lowered_mbs > 0 && filler_pictures > 0 &&
         forced_intra_mbs > 0 && idr_raised > 0 && filler_capped > 0 && window_capped > 0 &&
-        skip_held > 0) begin
+        skip_held > 0 && early_sizes >= 8) begin
       $display("PASS pav_rc_tb");
     end else begin
       $display("FAIL pav_rc_tb: %0d errors", errors);
