@@ -13,9 +13,13 @@ TOP       := pav_top
 TOP_LIST  := $(RTL)/pav_top.f
 SIM_LISTS := -f $(RTL)/pav_sram_models.f -f $(TOP_LIST) -f $(RTL)/pav_chk.f
 
-# Verilator options of every testbench: random initial state, assertions on
-VFLAGS_TB := --binary --timing --assert --x-assign unique --x-initial unique \
-             -Wno-fatal -j 2
+# Verilator options of every testbench: random initial state, assertions on,
+# and line, branch and cover point coverage. Every run writes a database of
+# its own (dv/coverage), so make test and make coverage share each build.
+VFLAGS_COV := --coverage-line --coverage-user -CFLAGS -DVL_USER_FINISH \
+              dv/coverage/pav_cov_file.cpp
+VFLAGS_TB  := --binary --timing --assert --x-assign unique --x-initial unique \
+              -Wno-fatal -j 2 $(VFLAGS_COV)
 
 # Compiler cache of the testbench builds. Mutant copies share the cache of the
 # tree that made them, and paths under each tree are hashed relative to it, so
@@ -42,7 +46,7 @@ build_params = -GMAX_WIDTH=$(word 1,$(BUILD_$(1))) -GSEARCH_RANGE_X=$(word 2,$(B
 
 all: check
 
-check: lint test elab mutants formal
+check: lint test elab coverage mutants formal
 
 # -----------------------------------------------------------------------------
 # Lint

@@ -789,20 +789,23 @@ itself is listed a second time as ``model/NAME``, which the model runs of
 4.1 Measurement
 ---------------
 
-``make coverage`` builds every testbench of ``make test`` again with line
-and user coverage, runs the same tests on the same seeds and merges the
+Every testbench of ``make test`` is built with line and user coverage, so
+``make coverage`` runs the tests of ``make test`` once and merges their
 databases. Verilator 5.052 has no option of its own for branches. Its line
 coverage also records both arms of every ``if`` and of every conditional
 operator as branch points, and these give the branch figure. Case items are
 counted as lines. Points of one source line are merged over instances,
 parameter sets and testbenches.
 
-The tests run one after another, because every run writes its database in
-the working folder before it is moved aside. The report is written to
+Every run writes a database of its own under ``build/coverage/data``, so
+the tests can run in parallel. Databases of earlier runs are removed when
+``make coverage`` or ``make check`` starts. The report is written to
 ``build/coverage/report.txt`` and an annotated copy of the sources to
 ``build/coverage/annotated``. The target fails when the line or the branch
 figure of ``rtl/`` is below 90%, when a cover point was never hit, when a
-test fails, or when a database or a report section is missing.
+checker of section 4.3 has no cover point in the databases or a checker with
+cover points is missing from that section, when a test fails, or when a
+database or a report section is missing.
 
 4.2 Exclusions
 --------------
@@ -827,32 +830,37 @@ Cover points are written as cover properties or covergroups in the bound
 checkers, for the unit test cases of section 2 that a line or branch does not
 show. They are listed in the following table. Every one must be hit.
 
-==================== =========================================================
-Checker              Cover points
-==================== =========================================================
-``pav_ctrl_chk``     job queue full, access refused, status queue full, job
-                     waiting for a status entry, abort, reset during a frame,
-                     access in the first cycle after reset, integer search
-                     waiting on the row above
-``pav_axi_chk``      16 reads outstanding, read beat while several IDs are
-                     reading, AR and W back-pressure, error, abort and reset
-                     with reads outstanding
-``pav_fifo_chk``     push into a full FIFO, push and pop while full, clear
-                     while filled
-``pav_clk_gate_chk`` reset with the gate closed
-``pav_intra_chk``    each picture edge class, each 16x16 mode, each chroma
-                     mode
-``pav_intra4_chk``   each chosen 4x4 mode, chosen mode equal to, below and
-                     above its predicted mode, a block with no neighbours, with
-                     the top only, with the left only, with all four, and with
-                     the top but no top-right samples
-``pav_ec_cabac_chk`` outstanding run over 64 bits, carry, run cut into
-                     several pieces, command queue full, partial chunk
-==================== =========================================================
+======================== =====================================================
+Checker                  Cover points
+======================== =====================================================
+``pav_ctrl_chk``         job queue full, access refused, status queue full,
+                         job waiting for a status entry, abort, reset during a
+                         frame, access in the first cycle after reset, integer
+                         search waiting on the row above
+``pav_axi_chk``          16 reads outstanding, read beat while several IDs are
+                         reading, AR and W back-pressure, error, abort and
+                         reset with reads outstanding
+``pav_fifo_chk``         push into a full FIFO, push and pop while full, clear
+                         while filled
+``pav_clk_gate_chk``     reset with the gate closed
+``pav_wcache_chk``       both orders of grant between the motion compensation
+                         and fractional search ports
+``pav_intra_chk``        each picture edge class, each 16x16 mode, each chroma
+                         mode
+``pav_intra4_chk``       each chosen 4x4 mode, chosen mode equal to, below and
+                         above its predicted mode, a block with no neighbours,
+                         with the top only, with the left only, with all four,
+                         and with the top but no top-right samples
+``pav_ec_cabac_chk``     outstanding run over 64 bits, carry, run cut into
+                         several pieces, command queue full, partial chunk
+``pav_ec_cabac_bin_chk`` bin output stalled, I_PCM restart of the coder, long
+                         Exp-Golomb escape, descriptor queue full
+``pav_rc_chk``           IDR raise, filler cap, window cap, skip rule, access
+                         unit size waiting for the frame start multiplications
+======================== =====================================================
 
-The cases of the window cache, integer and fractional search, mode decision,
-motion compensation, transform, deblocking and entropy coder tests have no
-cover points yet.
+The cases of the integer and fractional search, mode decision, motion
+compensation, transform and deblocking tests have no cover points yet.
 
 4.4 Results
 -----------

@@ -9,12 +9,14 @@
 
 #include <unistd.h>
 
-// Moves coverage.dat of the working folder into PAV_COVERAGE_DIR under a
-// name of its own. Every run writes coverage.dat in the folder that make runs
-// in, so without this the next run would overwrite it.
-void pav_coverage_keep() {
+#include "verilated.h"
+
+// Name of a new database under PAV_COVERAGE_DIR, or coverage.dat of the
+// working folder when the variable is unset. Runs of many tests share one
+// working folder, so each run takes a file of its own.
+std::string pav_coverage_file() {
   const char* folder = std::getenv("PAV_COVERAGE_DIR");
-  if (folder == nullptr || access("coverage.dat", F_OK) != 0) return;
+  if (folder == nullptr || folder[0] == '\0') return "coverage.dat";
 
   // Program name from the command line
   std::string   program = "run";
@@ -23,29 +25,29 @@ void pav_coverage_keep() {
   std::size_t slash = program.rfind('/');
   if (slash != std::string::npos) program = program.substr(slash + 1);
 
-  std::string pattern = std::string(folder) + "/" + program + "-XXXXXX";
-  std::string name    = pattern;
-  int         handle  = mkstemp(&name[0]);
+  std::string name   = std::string(folder) + "/" + program + "-XXXXXX.dat";
+  int         handle = mkstemps(&name[0], 4);
   if (handle < 0) {
     std::fprintf(stderr, "FAIL coverage: no file in %s\n", folder);
     std::exit(1);
   }
   close(handle);
-  if (std::rename("coverage.dat", (name + ".dat").c_str()) != 0) {
-    std::fprintf(stderr, "FAIL coverage: cannot move coverage.dat to %s.dat\n", name.c_str());
-    std::exit(1);
-  }
-  std::remove(name.c_str());
+  return name;
 }
 
-namespace {
+// Gives a context a database of its own, once
+void pav_coverage_claim(VerilatedContext* context) {
+  if (context->coverageFilename() == "coverage.dat") {
+    context->coverageFilename(pav_coverage_file());
+  }
+}
 
-// The main program of a --binary build writes coverage.dat as it returns,
-// before static objects are destroyed
-struct CoverageKeeper {
-  ~CoverageKeeper() { pav_coverage_keep(); }
-};
-
-CoverageKeeper keeper;
-
-}  // namespace
+// Takes the place of the runtime's $finish, which the builds leave out with
+// VL_USER_FINISH. The main program of a --binary build writes the database
+// after $finish, to the name claimed here.
+void vl_finish(const char* filename, int linenum, const char* hier) VL_MT_UNSAFE {
+  (void)hier;
+  VL_PRINTF("- %s:%d: Verilog $finish\n", filename, linenum);
+  Verilated::threadContextp()->gotFinish(true);
+  pav_coverage_claim(Verilated::threadContextp());
+}

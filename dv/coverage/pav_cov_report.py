@@ -6,13 +6,16 @@
 """Reads a merged coverage database and writes the coverage report.
 
 Exit status 1 when a figure is below the minimum, a cover point was never
-hit, an exclusion has no reason, or a line of the database or the exclusion
-list cannot be read.
+hit, a checker of the test plan has no cover point in the database or a
+checker with cover points is missing from the test plan, an exclusion has no
+reason, or a line of the database, the exclusion list or the test plan's
+cover point table cannot be read.
 """
 
 import argparse
 import fnmatch
 import os
+import re
 import sys
 from collections import defaultdict
 
@@ -92,6 +95,37 @@ def read_exclusions(path):
     return rules
 
 
+# -----------------------------------------------------------------------------
+# Test plan
+# -----------------------------------------------------------------------------
+
+def read_plan_checkers(path, title):
+    """Checkers named in the first column of the table under the title."""
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    try:
+        start = lines.index(title)
+    except ValueError:
+        raise ReportError("%s: no section %r" % (path, title))
+    rules = 0
+    checkers = []
+    for line in lines[start + 1:]:
+        if re.match(r"^=+( +=+)*$", line):
+            rules += 1
+            if rules == 3:
+                break
+            continue
+        if rules == 2:
+            match = re.match(r"^``(pav_\w+_chk)``", line)
+            if match:
+                checkers.append(match.group(1))
+            elif line.strip() and not line.startswith(" "):
+                raise ReportError("%s: unparsed row %r under %r" % (path, line, title))
+    if rules < 3 or not checkers:
+        raise ReportError("%s: no checker table under %r" % (path, title))
+    return checkers
+
+
 def relative(path, root):
     path = os.path.normpath(path)
     if os.path.isabs(path):
@@ -128,6 +162,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("database")
     parser.add_argument("--exclude", required=True)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--plan-section", default="4.3 Cover points")
     parser.add_argument("--minimum", type=float, required=True)
     parser.add_argument("--root", default=os.getcwd())
     parser.add_argument("--regions", type=int, default=3)
@@ -136,6 +172,7 @@ def main():
     try:
         points = read_database(options.database)
         rules = read_exclusions(options.exclude)
+        plan_checkers = read_plan_checkers(options.plan, options.plan_section)
     except (OSError, ReportError) as error:
         print("FAIL coverage: %s" % error)
         return 1
@@ -230,6 +267,24 @@ def main():
             failed.append("%s never hit" % label)
     print()
 
+    # Checkers of the test plan against those of the database
+    found = defaultdict(lambda: [0, 0])
+    for (path, _, _), hits in cover_hits.items():
+        checker = os.path.splitext(os.path.basename(path))[0]
+        found[checker][0] += 1
+        found[checker][1] += 1 if hits else 0
+    print("%-24s %8s %8s  %s" % ("Checker of the plan", "Points", "Hit", "Result"))
+    for checker in plan_checkers:
+        points, hit = found.get(checker, [0, 0])
+        result = "pass" if points and points == hit else "fail"
+        print("%-24s %8d %8d  %s" % (checker, points, hit, result))
+        if not points:
+            failed.append("%s of the test plan has no cover point in the database" % checker)
+    for checker in sorted(set(found) - set(plan_checkers)):
+        if checker.endswith("_chk"):
+            failed.append("%s has cover points but is not in the test plan" % checker)
+    print()
+
     print("Largest uncovered regions")
     print("-------------------------")
     print()
@@ -248,8 +303,8 @@ def main():
     if failed:
         print("FAIL coverage: %s" % ", ".join(failed))
         return 1
-    print("PASS coverage (lines %.1f%%, branches %.1f%%, %d cover points)" % (
-        line_percent, branch_percent, len(cover_hits)))
+    print("PASS coverage (lines %.1f%%, branches %.1f%%, %d cover points of %d checkers)" % (
+        line_percent, branch_percent, len(cover_hits), len(plan_checkers)))
     return 0
 
 

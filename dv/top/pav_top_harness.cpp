@@ -12,8 +12,8 @@
 #if VM_COVERAGE
 #include "verilated_cov.h"
 
-// Moves coverage.dat under a name of its own, linked in by the coverage build
-void pav_coverage_keep();
+// Gives the context a database of its own, linked in by the coverage build
+void pav_coverage_claim(VerilatedContext* context);
 #endif
 
 namespace pav_top {
@@ -102,8 +102,8 @@ TopHarness::TopHarness(const HarnessOptions& options)
 // Each test has a context of its own, so each writes its own database
 TopHarness::~TopHarness() {
   top_->final();
+  pav_coverage_claim(context_.get());
   context_->coveragep()->write();
-  pav_coverage_keep();
 }
 #else
 TopHarness::~TopHarness() { top_->final(); }
