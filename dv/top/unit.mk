@@ -23,23 +23,28 @@ TOP_MODEL    := -CFLAGS -I$(CURDIR)/dv/model dv/top/pav_top_model.cpp \
 $(TOP_TB_BUILD):
 	mkdir -p $@
 
-# Default build twice, then the 64-bit bus build at its width limit
-test-top: | $(TOP_TB_BUILD)
-	$(VERILATOR) $(TOP_TB_FLAGS) -Mdir $(TOP_TB_BUILD)/default $(TOP_TB_RTL) $(TOP_TB_CPP)
-	$(TOP_TB_BUILD)/default/Vpav_top --group control --seed 1 $(TOP_TB_RUN) +verilator+seed+1
-	$(TOP_TB_BUILD)/default/Vpav_top --group control --seed 2 $(TOP_TB_RUN) +verilator+seed+2
-	$(VERILATOR) $(TOP_TB_FLAGS) $(TOP_TB_AXI64) -Mdir $(TOP_TB_BUILD)/axi64 $(TOP_TB_RTL) $(TOP_TB_CPP)
-	$(TOP_TB_BUILD)/axi64/Vpav_top --group control --seed 3 $(TOP_TB_RUN) +verilator+seed+3
+include dv/top/streams.mk
+
+# The control and encoding groups run on the two builds of the sequence
+# cases, which hold every test of the harness: the default build, and the
+# 64-bit bus build at its width limit
+STREAM_AXI64_BUILD := $(TOP_TB_BUILD)/streams_axi64
+STREAM_AXI64_BIN   := $(STREAM_AXI64_BUILD)/Vpav_top
+STREAM_BIN_SOURCES := $(wildcard dv/top/*.cpp dv/top/*.h dv/common/*.cpp dv/common/*.h dv/model/*.cpp \
+                      dv/model/*.h dv/top/*.sv rtl/*.f rtl/*/*.sv) dv/coverage/pav_cov_file.cpp
+
+$(STREAM_AXI64_BIN): $(STREAM_BIN_SOURCES) | $(TOP_TB_BUILD)
+	$(VERILATOR) $(TOP_TB_FLAGS) $(TOP_TB_AXI64) -Mdir $(STREAM_AXI64_BUILD) $(TOP_TB_RTL) $(STREAM_SV) \
+	  $(TOP_TB_CPP) $(STREAM_CPP) $(TOP_MODEL)
+
+# Default build twice, then the 64-bit bus build
+test-top: $(STREAM_BIN) $(STREAM_AXI64_BIN)
+	$(STREAM_BIN) --group control --seed 1 $(TOP_TB_RUN) +verilator+seed+1
+	$(STREAM_BIN) --group control --seed 2 $(TOP_TB_RUN) +verilator+seed+2
+	$(STREAM_AXI64_BIN) --group control --seed 3 $(TOP_TB_RUN) +verilator+seed+3
 
 # Encoding with the reference model, at the default build and then at the
-# 64-bit bus build at its width limit. The sequence code is linked in for the
-# short CABAC sequence cases of the group.
-test-top-encode: | $(TOP_TB_BUILD)
-	$(VERILATOR) $(TOP_TB_FLAGS) -Mdir $(TOP_TB_BUILD)/encode $(TOP_TB_RTL) $(STREAM_SV) $(TOP_TB_CPP) \
-	  $(STREAM_CPP) $(TOP_MODEL)
-	$(TOP_TB_BUILD)/encode/Vpav_top --group encode --seed 1 $(TOP_TB_RUN) +verilator+seed+1
-	$(VERILATOR) $(TOP_TB_FLAGS) $(TOP_TB_AXI64) -Mdir $(TOP_TB_BUILD)/encode_axi64 $(TOP_TB_RTL) \
-	  $(STREAM_SV) $(TOP_TB_CPP) $(STREAM_CPP) $(TOP_MODEL)
-	$(TOP_TB_BUILD)/encode_axi64/Vpav_top --group encode --seed 3 $(TOP_TB_RUN) +verilator+seed+3
-
-include dv/top/streams.mk
+# 64-bit bus build
+test-top-encode: $(STREAM_BIN) $(STREAM_AXI64_BIN)
+	$(STREAM_BIN) --group encode --seed 1 $(TOP_TB_RUN) +verilator+seed+1
+	$(STREAM_AXI64_BIN) --group encode --seed 3 $(TOP_TB_RUN) +verilator+seed+3
