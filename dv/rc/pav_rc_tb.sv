@@ -108,8 +108,8 @@ module pav_rc_tb
     end
 
   // Draws go in statements of their own, never in an operand of ||, && or ?:.
-  // The plain build evaluates such a call even where the operator skips it
-  // and the coverage build does not, so one seed gave two stimuli.
+  // A build without coverage evaluates such a call even where the operator
+  // skips it and a coverage build does not, so one seed gave two stimuli.
   function automatic int pick(input int low, input int high);
     return low + ($urandom % (high - low + 1));
   endfunction
