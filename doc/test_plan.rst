@@ -797,9 +797,10 @@ operator as branch points, and these give the branch figure. Case items are
 counted as lines. Points of one source line are merged over instances,
 parameter sets and testbenches.
 
-Every run writes a database of its own under ``build/coverage/data``, so
-the tests can run in parallel. Databases of earlier runs are removed when
-``make coverage`` or ``make check`` starts. The report is written to
+Every run writes a database of its own, so the tests can run in parallel.
+Each make run keeps its databases in a folder of its own under
+``build/coverage/runs``, and ``make coverage`` merges those of its own run
+and removes the folders of earlier runs. The report is written to
 ``build/coverage/report.txt`` and an annotated copy of the sources to
 ``build/coverage/annotated``. The target fails when the line or the branch
 figure of ``rtl/`` is below 90%, when a cover point was never hit, when a

@@ -7,6 +7,7 @@
 #include <fstream>
 #include <string>
 
+#include <sys/stat.h>
 #include <unistd.h>
 
 #include "verilated.h"
@@ -17,6 +18,13 @@
 std::string pav_coverage_file() {
   const char* folder = std::getenv("PAV_COVERAGE_DIR");
   if (folder == nullptr || folder[0] == '\0') return "coverage.dat";
+
+  // The folder and its parents are made by the first run that finishes
+  std::string path = folder;
+  for (std::size_t end = path.find('/', 1); ; end = path.find('/', end + 1)) {
+    mkdir(path.substr(0, end).c_str(), 0755);
+    if (end == std::string::npos) break;
+  }
 
   // Program name from the command line
   std::string   program = "run";
