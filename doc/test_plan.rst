@@ -867,37 +867,35 @@ compensation, transform and deblocking tests have no cover points yet.
 -----------
 
 The figures of the last run of ``make coverage`` are given in the following
-table. It ran every test of ``make test``, merged 112 databases and passed. The
-transform unit is counted from its own test only, because the top level
-holds its stand-in.
+table. It ran every test of ``make test``, merged 207 databases and passed.
 
 ======== ======= ======= ======== ========= ======= =========
 Unit     Lines   Hit     Line %   Branches  Hit     Branch %
 ======== ======= ======= ======== ========= ======= =========
 axi      48      48      100.0    54        51      94.4
 ctrl     235     234     99.6     54        53      98.1
-dbk      346     344     99.4     178       174     97.8
-ec       1165    1144    98.2     332       322     97.0
-fme      97      92      94.8     92        91      98.9
-ime      348     333     95.7     228       226     99.1
-intra    199     192     96.5     182       172     94.5
-lib      12      12      100.0    24        23      95.8
+dbk      348     346     99.4     178       174     97.8
+ec       2490    2464    99.0     610       599     98.2
+fme      179     174     97.2     124       123     99.2
+ime      378     363     96.0     248       246     99.2
+intra    387     380     98.2     266       256     96.2
+lib      12      12      100.0    32        30      93.8
 mc       210     209     99.5     68        66      97.1
-md       230     226     98.3     140       140     100.0
-rc       2       2       100.0    8         8       100.0
-top      50      48      96.0     28        27      96.4
-tq       664     656     98.8     266       263     98.9
-wcache   313     313     100.0    234       230     98.3
-total    3919    3853    98.3     1888      1846    97.8
+md       243     239     98.4     150       150     100.0
+rc       228     225     98.7     178       176     98.9
+tq       1022    1010    98.8     478       466     97.5
+wcache   347     347     100.0    256       252     98.4
+total    6127    6051    98.8     2696      2642    98.0
 ======== ======= ======= ======== ========= ======= =========
 
-The total is 98.3% of lines and 97.8% of branches, against the 90% of the
-requirements, and all 31 cover points of section 4.3 were hit. Verilator
-places its line points on the statements of procedural blocks, so continuous
-assignments add no lines, while their conditional operators count as
-branches. The largest uncovered regions of each unit are listed in the
-report. The run took 77 minutes on a shared machine under load, most of it in
-compiling the coverage builds.
+The total is 98.8% of lines and 98.0% of branches, against the 90% of the
+requirements, and all 58 cover points of the ten checkers of section 4.3
+were hit. Verilator places its line points on the statements of procedural
+blocks, so continuous assignments add no lines, while their conditional
+operators count as branches. The largest uncovered regions of each unit are
+listed in the report. The run took 22 minutes 25 seconds with ``make -j4
+coverage`` on a shared machine under load, with the compiler cache filled by
+an earlier run.
 
 5. Formal proofs
 ================

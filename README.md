@@ -66,11 +66,14 @@ which runs `lint` (Verilator `-Wall` and slang on the default, smallest,
 largest and 64-bit builds), `test` (the unit and top-level tests listed in
 `UNIT_TESTS` of the Makefile, on fixed seeds, with random initial state and
 assertions on), `elab` (the synthesis tool's elaboration with no latch, loop,
-undriven or multiply driven net), `mutants` (deliberate one-line faults
+undriven or multiply driven net), `coverage` (line, branch and cover point
+coverage of the runs of `make test`), `mutants` (deliberate one-line faults
 that the unit tests must catch, listed in `dv/mutants/table.tsv`) and
 `formal`. `.ci/run`
 installs the Debian packages it needs (a C++ compiler, ccache, Python with
-NumPy, ffmpeg) and calls `make check`. Verilator, slang, Yosys and
+NumPy, ffmpeg) and calls `make check` with one job per core, `--keep-going`
+and `--output-sync=target`, so every part runs and the log names each one
+that failed. Verilator, slang, Yosys and
 SymbiYosys come with the machine. The commands of the synthesis tool, the
 router, the simulator and the equivalence checker are kept in `tools/`.
 
@@ -91,24 +94,27 @@ line can be removed, and fails on any other failure. The model tests keep
 their expected failures in `dv/model/known_failures.tsv` and treat them the
 same way.
 
-Testbenches compile through ccache, with the cache in `build/ccache`. A
-mutant copy compiles through the cache of the tree that made it, so it
-recompiles only the generated files that its fault changed, and each mutant
-row runs after its unit test has passed. The transform and deblocking
+Testbenches compile through ccache, with the cache in `build/ccache`. Every
+testbench is built once, with coverage, and that build serves `make test`,
+`make coverage` and the mutant copies. A mutant copy compiles through the
+cache of the tree that made it, so it recompiles only the generated files
+that its fault changed, and each mutant row runs after its unit test has
+passed. The control and encoding groups of the top level run on the two
+builds of the sequence cases (default and 64-bit bus), which hold every test
+of the harness. The transform and deblocking
 testbenches are built with `--unroll-count 4`, because Verilator otherwise
 unrolls their checking loops into 12 MB and 7 MB of C++.
 
 `make formal` runs the SymbiYosys proofs of `dv/formal` and fails unless
-every proof passes. `make coverage` runs the RTL tests of `make test` again,
-each test target in a folder of its own so that they run in parallel, with
-Verilator's line and user coverage (Verilator counts both arms of every `if`
-and `?:` as branch points), merges the databases and reports line and branch
-coverage of `rtl/` per unit and the cover points of the bound checkers. It
-fails below 90% of lines or branches, on a cover point that was never hit,
-and on a missing database or report section. Both are described in sections
-4 and 5 of the test plan. `make coverage` is not part of `make check`,
-because its build of `make test-rc` fails an assertion that the plain build
-passes (known issues).
+every proof passes. `make coverage` runs `make test`, whose runs each write a
+database of their own with Verilator's line and user coverage (Verilator
+counts both arms of every `if` and `?:` as branch points), merges the
+databases and reports line and branch coverage of `rtl/` per unit and the
+cover points of the bound checkers. It fails below 90% of lines or branches,
+on a cover point that was never hit, on a checker of the test plan's cover
+point table without cover points in the databases or a checker with cover
+points missing from that table, and on a missing database or report section.
+Both are described in sections 4 and 5 of the test plan.
 
 A further target is not part of `make check`, because of its run time:
 
@@ -225,11 +231,11 @@ per unit in `tools/README.rst`.
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 19 at the 99th percentile (default build) | `make test-wcache` |
 | Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.01 ns (mode decision, and the transform with intra 4x4, the CABAC bound and the luma DC change) and 0.04 ns (integer search), 0.10 ns for the intra search after intra 4x4, 0.24 ns for the entropy coder with both CABAC modules, 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
-| Line and branch coverage of `rtl/` | 90% | 98.7% of lines, 97.8% of branches, 40 cover points hit, on the tree before intra 4x4, rate control and the CABAC integration were merged; the run on the final tree stopped at a failure (known issues) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 98.8% of lines (6,051 of 6,127), 98.0% of branches (2,642 of 2,696), all 58 cover points of the ten checkers of the test plan hit, over 207 databases of every test of `make test` | `make coverage` |
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -3.12% worst (CAVLC), -3.12% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
 | Formal proofs | every proof passes | 7 of 7 pass, 5 unbounded (k-induction or PDR) and 2 bounded (depths in the test plan) | `make formal` |
-| Wall time of `make check` from a clean clone, 8 cores | 10 minutes | 23 min 32 s of wall time for `.ci/run` on the final tree (coverage not included), so the aim is missed | `.ci/run` |
+| Wall time of `make check` from a clean clone, 8 cores | 10 minutes | not measured since coverage joined `make check` and the builds were shared; before, 23 min 32 s for `.ci/run` without coverage, so the aim was missed. `make -j4 coverage`, which runs every test of `make test`, took 22 min 25 s on the shared machine under load with a filled compiler cache, most of it in the sequence group of the top level (14 min) | `.ci/run`, `make coverage` |
 
 ## Known issues
 
@@ -377,10 +383,3 @@ Each line gives an open point and its reason.
     their depth, because the RAM wrapper does not tile below 256 words.
 22. The transform has no cover points for its intra 4x4 loop, and
     `make test-tq` counts the same cases from its expected results instead.
-23. `make coverage` fails on the final tree: under the coverage build,
-    `make test-rc` stops at cycle 5,216,705 on the assertion `a_bits_idle` of
-    the rate control checker (an access unit size arrives while the frame
-    model is busy), while the plain build of the same test and seed passes.
-    The cause has not been found, so `make coverage` is kept out of `make
-    check`. That run stopped at the failure, so not every test target ran
-    under coverage on the final tree.
