@@ -103,20 +103,21 @@ cabac-bin      bins: I and P frames of every macroblock type, P_Skip runs,
                of any size, stray fields in records, aborts, stalls on both
                sides
 test-rc        rate control through its interfaces against the arithmetic of
-               the model's rate control, reproduced in a DPI-C file: 744
-               pictures in fixed QP, CBR and VBR at random rates, CPB sizes,
-               frame rates of 1 to 255, QP ranges, bounds, IPCM_LIMIT, sizes,
-               skip counts, macroblock bit counts and ``Hd``; frame QP,
+               the model's rate control, reproduced in a DPI-C file: about
+               750 pictures in fixed QP, CBR and VBR at random rates, CPB
+               sizes, frame rates of 1 to 255, QP ranges, bounds, IPCM_LIMIT,
+               sizes, skip counts, macroblock bit counts and ``Hd``; frame QP,
                filler, macroblock QP (lifted to 51 or not), refresh flag and
                forced flag compared at every step; ``Hd`` up to 120 cycles
                after frame start, macroblock 0 answered only after it; a CPB
                driven past its size followed by a quiet scene; small CPBs in
                CBR and VBR, with and without column refresh, with large
                macroblocks and with small ones from a budget near the limit
-               at macroblock 0; IDR raise, filler cap, window cap, skip
-               rule, the lift and forced macroblocks in IDR pictures, in P
-               pictures and in the refresh column each reached; the unit
-               clock stopped while idle
+               at macroblock 0; CBR pictures of one macroblock whose access
+               unit size arrives during the frame start multiplications; IDR
+               raise, filler cap, window cap, skip rule, the lift and forced
+               macroblocks in IDR pictures, in P pictures and in the refresh
+               column each reached; the unit clock stopped while idle
 test-top       register map, push rules, queues, interrupt, resets, races
 ============== =================================================================
 
@@ -939,20 +940,24 @@ itself is listed a second time as ``model/NAME``, which the model runs of
 4.1 Measurement
 ---------------
 
-``make coverage`` builds every testbench of ``make test`` again with line
-and user coverage, runs the same tests on the same seeds and merges the
+Every testbench of ``make test`` is built with line and user coverage, so
+``make coverage`` runs the tests of ``make test`` once and merges their
 databases. Verilator 5.052 has no option of its own for branches. Its line
 coverage also records both arms of every ``if`` and of every conditional
 operator as branch points, and these give the branch figure. Case items are
 counted as lines. Points of one source line are merged over instances,
 parameter sets and testbenches.
 
-The tests run one after another, because every run writes its database in
-the working folder before it is moved aside. The report is written to
+Every run writes a database of its own, so the tests can run in parallel.
+Each make run keeps its databases in a folder of its own under
+``build/coverage/runs``, and ``make coverage`` merges those of its own run
+and removes the folders of earlier runs. The report is written to
 ``build/coverage/report.txt`` and an annotated copy of the sources to
 ``build/coverage/annotated``. The target fails when the line or the branch
 figure of ``rtl/`` is below 90%, when a cover point was never hit, when a
-test fails, or when a database or a report section is missing.
+checker of section 4.3 has no cover point in the databases or a checker with
+cover points is missing from that section, when a test fails, or when a
+database or a report section is missing.
 
 4.2 Exclusions
 --------------
@@ -977,73 +982,81 @@ Cover points are written as cover properties or covergroups in the bound
 checkers, for the unit test cases of section 2 that a line or branch does not
 show. They are listed in the following table. Every one must be hit.
 
-==================== =========================================================
-Checker              Cover points
-==================== =========================================================
-``pav_ctrl_chk``     job queue full, access refused, status queue full, job
-                     waiting for a status entry, abort, reset during a frame,
-                     access in the first cycle after reset, integer search
-                     waiting on the row above
-``pav_axi_chk``      16 reads outstanding, read beat while several IDs are
-                     reading, AR and W back-pressure, error, abort and reset
-                     with reads outstanding
-``pav_fifo_chk``     push into a full FIFO, push and pop while full, clear
-                     while filled
-``pav_clk_gate_chk`` reset with the gate closed
-``pav_intra_chk``    each picture edge class, each 16x16 mode, each chroma
-                     mode
-``pav_intra4_chk``   each chosen 4x4 mode, chosen mode equal to, below and
-                     above its predicted mode, a block with no neighbours, with
-                     the top only, with the left only, with all four, with
-                     the top but no top-right samples, and block 5 of a
-                     refresh-column macroblock below an unrefreshed one
-``pav_ec_cabac_chk`` outstanding run over 64 bits, carry, run cut into
-                     several pieces, command queue full, partial chunk
-``pav_tq_chk``       each 4x4 mode in the transform's closed loop, a block
-                     without left samples, without top samples, with the
-                     left only, and modes 3 and 7 with and without top-right
-                     samples
-==================== =========================================================
+======================== =====================================================
+Checker                  Cover points
+======================== =====================================================
+``pav_ctrl_chk``         job queue full, access refused, status queue full,
+                         job waiting for a status entry, abort, reset during a
+                         frame, access in the first cycle after reset, integer
+                         search waiting on the row above
+``pav_axi_chk``          16 reads outstanding, read beat while several IDs are
+                         reading, AR and W back-pressure, error, abort and
+                         reset with reads outstanding
+``pav_fifo_chk``         push into a full FIFO, push and pop while full, clear
+                         while filled
+``pav_clk_gate_chk``     reset with the gate closed
+``pav_wcache_chk``       both orders of grant between the motion compensation
+                         and fractional search ports
+``pav_intra_chk``        each picture edge class, each 16x16 mode, each chroma
+                         mode
+``pav_intra4_chk``       each chosen 4x4 mode, chosen mode equal to, below and
+                         above its predicted mode, a block with no neighbours,
+                         with the top only, with the left only, with all four,
+                         with the top but no top-right samples, and block 5
+                         of a refresh-column macroblock below an unrefreshed
+                         one
+``pav_ec_cabac_chk``     outstanding run over 64 bits, carry, run cut into
+                         several pieces, command queue full, partial chunk
+``pav_ec_cabac_bin_chk`` bin output stalled, I_PCM restart of the coder, long
+                         Exp-Golomb escape, descriptor queue full
+``pav_tq_chk``           each 4x4 mode in the transform's closed loop, a block
+                         without left samples, without top samples, with the
+                         left only, and modes 3 and 7 with and without
+                         top-right samples
+``pav_rc_chk``           IDR raise, filler cap, window cap, skip rule, access
+                         unit size waiting for the frame start
+                         multiplications, a macroblock lifted to QP 51, forced
+                         macroblocks in an IDR picture, in a P picture and in
+                         the refresh column
+======================== =====================================================
 
-The cases of the window cache, integer and fractional search, mode decision,
-motion compensation, deblocking and entropy coder tests, and those of the
-transform outside its intra 4x4 loop, have no cover points yet.
+The cases of the integer and fractional search, mode decision, motion
+compensation and deblocking tests, and those of the transform outside its
+intra 4x4 loop, have no cover points yet.
 
 4.4 Results
 -----------
 
 The figures of the last run of ``make coverage`` are given in the following
-table. It ran every test of ``make test``, merged 112 databases and passed. The
-transform unit is counted from its own test only, because the top level
-holds its stand-in.
+table. It ran every test of ``make test``, merged 207 databases and passed.
 
 ======== ======= ======= ======== ========= ======= =========
 Unit     Lines   Hit     Line %   Branches  Hit     Branch %
 ======== ======= ======= ======== ========= ======= =========
 axi      48      48      100.0    54        51      94.4
 ctrl     235     234     99.6     54        53      98.1
-dbk      346     344     99.4     178       174     97.8
-ec       1165    1144    98.2     332       322     97.0
-fme      97      92      94.8     92        91      98.9
-ime      348     333     95.7     228       226     99.1
-intra    199     192     96.5     182       172     94.5
-lib      12      12      100.0    24        23      95.8
+dbk      348     346     99.4     178       174     97.8
+ec       2490    2464    99.0     610       599     98.2
+fme      179     174     97.2     124       123     99.2
+ime      378     363     96.0     248       246     99.2
+intra    387     380     98.2     266       256     96.2
+lib      12      12      100.0    32        30      93.8
 mc       210     209     99.5     68        66      97.1
-md       230     226     98.3     140       140     100.0
-rc       2       2       100.0    8         8       100.0
-top      50      48      96.0     28        27      96.4
-tq       664     656     98.8     266       263     98.9
-wcache   313     313     100.0    234       230     98.3
-total    3919    3853    98.3     1888      1846    97.8
+md       243     239     98.4     150       150     100.0
+rc       228     225     98.7     178       176     98.9
+tq       1022    1010    98.8     478       466     97.5
+wcache   347     347     100.0    256       252     98.4
+total    6127    6051    98.8     2696      2642    98.0
 ======== ======= ======= ======== ========= ======= =========
 
-The total is 98.3% of lines and 97.8% of branches, against the 90% of the
-requirements, and all 31 cover points of section 4.3 were hit. Verilator
-places its line points on the statements of procedural blocks, so continuous
-assignments add no lines, while their conditional operators count as
-branches. The largest uncovered regions of each unit are listed in the
-report. The run took 77 minutes on a shared machine under load, most of it in
-compiling the coverage builds.
+The total is 98.8% of lines and 98.0% of branches, against the 90% of the
+requirements, and all 58 cover points of the ten checkers of section 4.3
+were hit. Verilator places its line points on the statements of procedural
+blocks, so continuous assignments add no lines, while their conditional
+operators count as branches. The largest uncovered regions of each unit are
+listed in the report. The run took 22 minutes 25 seconds with ``make -j4
+coverage`` on a shared machine under load, with the compiler cache filled by
+an earlier run.
 
 5. Formal proofs
 ================

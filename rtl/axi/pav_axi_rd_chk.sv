@@ -18,7 +18,6 @@ module pav_axi_rd_chk
     input logic [RD_CLIENTS-1:0][   ADDR_W-1:0] request_addr,
     input logic [RD_CLIENTS-1:0]                beat_valid,
     input logic [    DATA_W-1:0]                beat_data,
-    input logic [  AXI_ID_W-1:0]                arid,
     input logic                                 arvalid,
     input logic                                 arready,
     // IDs above the client range are flagged by the engine checker
@@ -143,7 +142,6 @@ bind pav_axi_rd pav_axi_rd_chk #(
     .request_addr(request_addr),
     .beat_valid  (beat_valid),
     .beat_data   (beat_data),
-    .arid        (arid),
     .arvalid     (arvalid),
     .arready     (arready),
     .rid         (rid),

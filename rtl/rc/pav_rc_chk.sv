@@ -21,6 +21,7 @@ module pav_rc_chk
     // Entropy coder
     input logic                           frame_bits_valid,
     input logic                           hdr_bits_valid,
+    input logic                           size_held,
     input logic                           filler_valid,
     input logic        [BYTE_COUNT_W-1:0] filler_bytes,
     input logic                           bits_push,
@@ -89,9 +90,9 @@ module pav_rc_chk
   a_frame_start_idle :
   assert property (frame_start |-> frame_idle);
 
-  // The frame model takes the access unit size only while idle
-  a_bits_idle :
-  assert property (frame_bits_valid |-> frame_idle);
+  // A size that arrives while the frame model is busy waits, one at a time
+  a_bits_single :
+  assert property (frame_bits_valid |-> !size_held);
 
   a_bits_room :
   assert property (bits_push |-> !bits_full);
@@ -194,6 +195,9 @@ module pav_rc_chk
   c_forced_refresh :
   cover property (mb_qp_valid && mb_forced && mb_force_intra);
 
+  c_size_held :
+  cover property (size_held);
+
 endmodule
 
 bind pav_rc pav_rc_chk u_pav_rc_chk (
@@ -207,6 +211,7 @@ bind pav_rc pav_rc_chk u_pav_rc_chk (
     .cfg(frame.cfg),
     .frame_bits_valid(rc.frame_bits_valid),
     .hdr_bits_valid(rc.hdr_bits_valid),
+    .size_held(u_frame.size_held),
     .filler_valid(rc.filler_valid),
     .filler_bytes(rc.filler_bytes),
     .bits_push(u_mb.u_bits.push),
