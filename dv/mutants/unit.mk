@@ -25,5 +25,3 @@ $(foreach pair,$(MUTANT_TESTS),$(eval $(subst :,: ,$(pair))))
 MUTANT_FURTHER := $(shell awk -F'\t' 'NR > 1 { print "mutant-" $$1 ":" $$2 }' dv/mutants/further.tsv)
 $(foreach pair,$(MUTANT_FURTHER),$(eval $(subst :,: ,$(pair))))
 
-# Four-state run of the CABAC coder, a further test of M50
-include tools/poppy_cabac.mk
