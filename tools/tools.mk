@@ -260,3 +260,6 @@ synth-ec-cabac:
 # -----------------------------------------------------------------------------
 
 include tools/pnr.mk
+
+# Four-state run of the CABAC coder, a further test of mutant M50
+include tools/poppy_cabac.mk
