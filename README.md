@@ -52,6 +52,7 @@ microarchitecture is described in the design documents under `doc/`.
 | `sw/pav_regs.h` | register offsets and fields for software |
 | `tools/README.rst` | the tool set, its versions and which tool runs each step |
 | `doc/test_plan.rst` | unit and top-level cases, measurements, coverage and proofs |
+| `pnr/README.rst` | layout settings, power grid, macro placement and sign-off figures |
 | `dv/model/README.rst` | the bit-exact reference model |
 
 ## Running the checks
@@ -75,7 +76,9 @@ NumPy, ffmpeg) and calls `make check` with one job per core, `--keep-going`
 and `--output-sync=target`, so every part runs and the log names each one
 that failed. Verilator, slang, Yosys and
 SymbiYosys come with the machine. The commands of the synthesis tool, the
-router, the simulator and the equivalence checker are kept in `tools/`.
+router, the simulator and the equivalence checker are kept in `tools/`, and
+one row of `make mutants` (M50) runs in the four-state simulator of
+`tools/`, so the check fails where that simulator is missing.
 
 The top-level tests of `make test` are `test-top` (registers, queues,
 interrupt, resets and races), `test-top-encode` (short encodes against the
@@ -116,15 +119,21 @@ point table without cover points in the databases or a checker with cover
 points missing from that table, and on a missing database or report section.
 Both are described in sections 4 and 5 of the test plan.
 
-A further target is not part of `make check`, because of its run time:
+Two further targets are not part of `make check`, because of their run
+time:
 
 ```
 make test-top-rc-long
+make pnr
 ```
 
-It runs the CBR and VBR cases of 60 pictures at 320x240 of section 3.7 of
-the test plan, on the model and then on the design (about 14 minutes of
-wall time for the design step, measured before its CABAC case was added).
+The first runs the CBR and VBR cases of 60 pictures at 320x240 of section
+3.7 of the test plan, on the model and then on the design (14 to 34 minutes
+of wall time for the design step on a shared machine). The second lays out
+units with the router from one configuration (`pnr/config.mk`) and the
+constraints of `syn/pav.sdc`, unit by unit because the design is far past
+40,000 cells, checks each routed netlist against its RTL and runs the reset
+of one synthesized netlist from X (`tools/README.rst`, `pnr/README.rst`).
 
 ## Status
 
@@ -201,9 +210,10 @@ The following table gives the state of each part.
 | Entropy coder (CAVLC and CABAC), headers, ring writer | built | `make test-ec` |
 | CABAC arithmetic coder and context store | built, in the entropy coder | `make test-ec-cabac` |
 | CABAC binarizer | built, in the entropy coder | `make test-ec-cabac-bin` |
-| Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh, the QP 51 lift and forced flag of the frame bit limit | `make test-rc`, `make test-top-rate` |
+| Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh with its vector limit, the frame bit limit with the QP 51 lift and forced macroblocks, under CAVLC and CABAC | `make test-rc`, `make test-top-rate`, `make test-top-rc-group` |
 | Whole encoder, I and P pictures, CAVLC and CABAC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
-| Frame bit limit of rate control (QP lift and forced modes) | built in rate control, with `Hd` from the entropy coder; forced intra macroblocks without the transform's zero levels and mb_qp_delta 0 (known issues) | `make test-rc`, `make test-ec`, `make test-top-rc-group` |
+| Frame bit limit of rate control (QP lift and forced modes) | built: `Hd` from the entropy coder, the lift and forced flag in rate control, forced P_Skip and forced intra 16x16 without levels in mode decision and the transform | `make test-rc`, `make test-ec`, `make test-md`, `make test-tq`, `make test-top-rc-group` |
+| Layout of the units | `make pnr` lays out ctrl, axi and dbk (and mc with `make pnr-mc`); the other units are not laid out (known issues) | `make pnr` |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac`, `make test-model-rate` |
 
 ## Measured results
@@ -231,7 +241,8 @@ per unit in `tools/README.rst`.
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 19 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it in its last run, the smallest margins are 0.006 ns (intra search after the column refresh rule), 0.01 ns (the transform with intra 4x4, the CABAC bound and the luma DC change), 0.03 ns (integer search and mode decision after the column refresh changes, and the CABAC coder on its own), 0.05 ns for the entropy coder with both CABAC modules (its latest path runs in the ring writer), 0.20 ns for rate control, the other units not repeated on the merged tree | `make synth`, `make synth-wcache`, `make synth-ime`, `make synth-fme`, `make synth-intra`, `make synth-md`, `make synth-tq`, `make synth-ec`, `make synth-ec-cabac`, `make synth-rc` |
+| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it. The smallest margins are 0.006 ns (intra search, `make synth-intra` after the column refresh rule), 0.009 ns (mode decision, `make synth-md` on the merged tree), 0.01 to 0.02 ns (transform, `make synth-tq`), 0.03 ns (integer search, `make synth-ime`), 0.05 ns (entropy coder, `make synth-ec`) and 0.13 ns (rate control with the frame bit limit, `make synth-rc`). The whole design met the clock by 0.13 ns in `make synth` on the tree before this round of rate control, refresh and transform changes | `make synth`, `make synth-UNIT` |
+| Layouts at 96 MHz, slow and fast corners | every net routed, no router DRC violation, setup and hold slack 0 or more | ctrl, axi, mc and dbk pass (smallest setup slack 0.674 ns in dbk at the slow corner, smallest hold slack 0.165 ns in axi at the fast corner); the other units were not laid out | `make pnr-ctrl`, `make pnr-axi`, `make pnr-mc`, `make pnr-dbk` |
 | Line and branch coverage of `rtl/` | 90% | 98.8% of lines (6,051 of 6,127), 98.0% of branches (2,642 of 2,696), all 58 cover points of the ten checkers of the test plan hit, over 207 databases of every test of `make test` | `make coverage` |
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows from picture 10 on, design, CABAC, 128x96 pan at 100 kbit/s and 10 pictures per second | ±5% | +3.34% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rc-group` |
@@ -243,46 +254,35 @@ per unit in `tools/README.rst`.
 
 Each line gives an open point and its reason.
 
-1. The frame bit limit of rate control (`doc/encoder.rst` section 9.5) is
-   built in rate control, with `Hd` from the entropy coder. `make test-rc`
-   compares the QP 51 lift and the forced flag with the model's arithmetic,
-   and the cases `rc_vbr_peak_128x96`, `rc_vbr_peak_320x240` and
-   `rc_cbr_detail_after_static_320x240` (section 3.7 of the test plan), in
-   which the model lifts the macroblock QP, are bit-exact with the model.
-   Mode decision codes a forced macroblock of a P picture outside the
-   refresh column as P_Skip, and a forced macroblock of an IDR picture or
-   of the refresh column as intra 16x16 without levels. The five
-   forced-mode cases of the group `rc` (`rc_forced_cbr_quiet_128x96`,
-   `rc_forced_vbr_quiet_128x96`, `rc_forced_cbr_quiet_176x144`,
-   `rc_forced_vbr_quiet_176x144` and `rc_forced_cbr_cut_128x96`), which
-   force macroblocks in IDR and P pictures under CAVLC and CABAC, are
-   bit-exact with the model. `make test-top-rc-long` is not part of `make check` because its design
-   step takes 14 to 34 minutes on a shared machine.
-2. Under CABAC, CBR and VBR run at the top level in the pans
-   `rc_cabac_cbr_pan_128x96`, `rc_cabac_vbr_pan_128x96` and
-   `rc_cabac_cbr_pan_320x240`, in which the model forces no macroblock, and
-   in the forced-mode cases `rc_forced_vbr_quiet_128x96` and
-   `rc_forced_cbr_quiet_176x144` (section 3.7 of the test plan). The bit
-   count of the entropy coder equals `bits(k)` of the encoder specification
-   (section 9.2) under both entropy modes (`make test-ec`).
-3. Under CABAC the I_PCM check uses the bound of `doc/encoder.rst` section
+1. `make test-top-rc-long` (the CBR and VBR cases of 60 pictures at 320x240
+   of section 3.7 of the test plan) is not part of `make check`, because its
+   design step takes 14 to 34 minutes. Its four CAVLC cases passed bit for
+   bit with rate control's frame bit limit in place, but before the
+   forced-macroblock coding of the transform and the column refresh limit
+   were merged, and its CABAC case was run on its own before those merges.
+   It has not been run on the final tree. The forced-mode cases of the group
+   `rc` of `make test-top-streams`, which force and lift macroblocks in IDR
+   and P pictures under CAVLC and CABAC, run in `make check`.
+2. Under CABAC the I_PCM check uses the bound of `doc/encoder.rst` section
    7.5, six bits for every context-coded bin. At QP 26 it makes 529 of the
    920 IDR macroblocks of rotate_640x360 I_PCM (`cabac_rotate_640x360` of
    `make test-top-streams`), so CABAC IDR pictures are larger than CAVLC
    ones at mid QP. The bound is what the specification prescribes, and a
    tighter one needs the context states, which the transform does not have.
-4. A decoder that starts at a P picture recovers from the end of the first
+3. A decoder that starts at a P picture recovers from the end of the first
    complete refresh sweep (refresh columns 0 to W - 1) that begins at or
    after its start picture, so up to 2W - 1 P pictures after the start, not
-   within one refresh period (`doc/encoder.rst` section 9.6). The recovery
-   cases of section 3.7 of `doc/test_plan.rst` start in mid-sweep and at
-   sweep starts, at 8 and 11 columns, under CAVLC and CABAC, and pass on the
-   model and the design. The fallback of a forced macroblock left of the
-   refresh column (forced intra when its skip vector passes the limit) is
-   built in mode decision but checked by `make test-md` alone, because rate
-   control forces no macroblock yet (issue 1). The rate budget of the model
-   in this tree still reserves 8 bits, not 96, for such a macroblock.
-6. The window banks grant the integer search port first, and motion
+   within one refresh period (`doc/encoder.rst` section 9.6). Left of the
+   refresh column the search is limited and no macroblock is early-skipped,
+   which costs bits on static scenes with refresh on.
+4. The source-fidelity check of the model fails on a case outside the
+   suite: `rc_pan_128x96`, 24 pictures in VBR at 100 kbit/s and 30 pictures
+   per second, gives 39 errors under CABAC and 20 under CAVLC from picture
+   10 on (worst RMS 7.6 against a bound of 3.75 at QP 15). The cause has not
+   been found. A bound taken from the frame QP where macroblocks are coded
+   at a higher QP, or P_Skip macroblocks, are the first suspects. The case
+   is not in the suite yet.
+5. The window banks grant the integer search port first, and motion
    compensation and the fractional search take turns after it. With every
    reader at full rate (`make test-wcache`), motion compensation and
    fractional search reads wait up to 148 and 144 cycles at the 99th
@@ -290,57 +290,62 @@ Each line gives an open point and its reason.
    compensation unit tests do not run at that profile. The profile that
    `make test-ime` uses was measured with testbench readers, not with the
    real units, and the integer search takes 318 of its 320 cycles under it.
-7. The model's CABAC streams decode with ffmpeg to the model's
+6. The model's CABAC streams decode with ffmpeg to the model's
    reconstruction (`make test-model-ffmpeg-cabac`) for I slices and
    cabac_init_idc 0, which the specification fixes. The m and n values for
    cabac_init_idc 1 and 2 are checked by `make test-model` and by a
    comparison with a second listing of the standard's tables, not by a
    decoder.
-8. The reserve `a(k)` of `doc/encoder.rst` section 9.5 covers the last
-   macroblock of a picture and, with column refresh, the columns up to the
-   refresh column, and a forced intra macroblock is specified with
-   mb_qp_delta 0. The model stops with an error when a forced macroblock
-   counts more than its reserve (section 9.2 counts). `make test-model` and
-   `make test-model-ffmpeg-cabac`, with 144 forced macroblocks under CABAC,
-   pass this check. The model still codes a forced intra macroblock at its
-   rate control QP, so under CABAC one with an mb_qp_delta outside -2..3 in
-   an IDR picture (outside -1..2 in a P picture) can count more than 96 bits
-   and stop the model. No model test reaches this.
-9. CBR holds the one-second band by the picture targets, the frame and
+7. CBR holds the one-second band by the picture targets, the frame and
    macroblock QP and filler, and forces macroblocks only against CPB
    underflow (`doc/encoder.rst` sections 9.4 and 9.5). At a scene cut the
    band is exceeded for up to one second: +40.25% for a detailed scene after
    a static one at 320x240 and 300 kbit/s (`make test-model-rate`, a case
    that checks the CPB only).
-10. An aborted frame is counted by rate control when the abort comes after
-    the frame's access unit size has reached it, and the model is not run on
-    such a case. No top-level case aborts a CBR or VBR frame.
-11. The setup margins at 96 MHz are small: 0.006 ns for the intra search,
-    0.01 ns for the transform (whose latest path runs through the CABAC
-    length report), 0.03 ns for the integer search, mode decision and the
-    CABAC coder on its own, 0.05 ns for the entropy coder (`make synth-ime`,
-    `make synth-md`, `make synth-intra`, `make synth-ec`,
-    `make synth-ec-cabac`). `make synth` as a whole has not been
-    repeated on the merged tree; each unit was synthesized on its own after
-    its last change (`tools/README.rst`).
-12. The synthesis warning check of `make synth` waives constant register
-    bits in several units, listed with their reasons in
-    `tools/synth_waivers.tsv`. Most are pipeline bits that the arithmetic or
-    the port fixes, 109 of them in the transform.
-14. A forced intra macroblock is not searched by the fractional search, which
-    writes zero vectors with the largest cost into its entry. Mode decision
-    chooses intra 16x16 for it by its forced-intra input. The refresh column
-    runs at the top level in VBR (`make test-top-rate`) and at fixed QP
-    (`rc_refresh_128x96` and the recovery cases of the group `rc` of
-    `make test-top-streams`).
-15. Source fidelity is checked on the design's reconstruction only in
+8. An aborted frame is counted by rate control when the abort comes after
+   the frame's access unit size has reached it, and the model is not run on
+   such a case. No top-level case aborts a CBR or VBR frame.
+9. The setup margins at 96 MHz are small (0.006 ns for the intra search,
+   0.009 ns for mode decision, 0.01 to 0.02 ns for the transform). `make
+   synth` as a whole ran on the tree before this round of rate control,
+   refresh and transform changes, and the units changed since were
+   synthesized on their own (`tools/README.rst`).
+10. `make synth` fails its warning check on the whole design: 2,361
+    constant register bits are not waived, 356 of which are constant only in
+    the whole design (172 in the write merge of the AXI engine, the rest in
+    the decimated port of the window cache and the sums of the fractional
+    search) and have not been reviewed. The unit runs pass their checks with
+    the waivers of `tools/synth_waivers.tsv`, most of them pipeline bits that
+    the arithmetic or the port fixes.
+11. Synthesis warns (SV-222) that the function `check` of
+    `rtl/wcache/pav_wcache_port.sv` reads `chroma_filled`, `luma_filled` and
+    `release_mask` directly instead of as arguments, so netlist and
+    simulation can differ there. It has not been changed.
+12. Layout (`make pnr`) covers ctrl, axi, mc and dbk, which pass routing,
+    DRC and timing at both corners. The window cache, integer and fractional
+    search, intra search, mode decision, transform, entropy coder and rate
+    control were not laid out. The routed netlists of ctrl and axi are
+    proved equal to their RTL from reset, with registers without reset
+    assumed to power up alike in both. Those of dbk and mc got no answer
+    within 1,800 s (for dbk at the bit masks of its write-back SRAMs), so
+    `make pnr` fails. The ctrl netlist, started from X in the simulator,
+    leaves reset with its 27 one-bit control outputs known, while the 223
+    bits of `rc.coding` from the job queue storage, which has no reset, stay
+    X. No top-level test has run on a synthesized netlist, and the whole
+    design has not been started from X.
+13. Source fidelity is checked on the design's reconstruction only in
     pictures where no edge is filtered, because the strong filter can move a
     sample by more than the quantization bounds. The model's pictures before
     deblocking are checked in every frame instead.
-16. The two AXI read routing proofs of `make formal` are bounded (depths 18
+14. The two AXI read routing proofs of `make formal` are bounded (depths 18
     and 10), because the solver time grows steeply with depth, and
-    `ctrl_abort` is proved by PDR.
-17. Deliberate test bugs M30, M35, M37, M47, M71, M78, M81, M83, M89, M95
+    `ctrl_abort` is proved by PDR. The properties of the proofs are also
+    concurrent assertions in the bound checkers. On fault copies in the
+    four-state simulator the new ones fired, except the FIFO index range and
+    the sequencer invariants, which were never seen to fail. The control test
+    never starts a stage sooner than 40 cycles after an abort, so the
+    assertion of the 11 quiet cycles after an abort was only seen evaluated.
+15. Deliberate test bugs M30, M35, M37, M47, M71, M78, M81, M83, M89, M95
     and M102 of `dv/mutants/table.tsv` survive their unit tests and are
     proved equivalent to the design by the make targets listed with their
     methods and assumptions in `dv/mutants/proofs.tsv` (`make prove-m37` and
@@ -348,18 +353,21 @@ Each line gives an open point and its reason.
     that the proof `ctrl_abort` of `make formal` shows, and its proof takes
     the decision stage's use of the costs from a model of that stage. M95 is
     proved on the entropy coder's element path, which the proof checks is the
-    only reader of the changed element. None of these rows stays in
-    `dv/mutants/known.tsv`.
-18. Deliberate test bug M24 of `dv/mutants/table.tsv` survived `make
-    test-intra`, because the intra search waits for the longer 4x4 search,
-    and the test now also drives the mode scoring on its own, which kills
-    it. M50 survives `make test-ec-cabac`, which reads a bit past the end of
-    a vector as 0, and is killed by the four-state run
-    `make test-4state-ec-cabac` that `dv/mutants/further.tsv` names for it,
-    so `make mutants` needs the simulator of `tools/` for that row.
-19. The sequence, intra 4x4, CABAC and rate groups of the top level run at
+    only reader of the changed element. M50 survives `make test-ec-cabac`,
+    which reads a bit past the end of a vector as 0, and is killed by the
+    four-state run `make test-4state-ec-cabac` that `dv/mutants/further.tsv`
+    names for it.
+16. Deliberate test bug M248 survives `make test-ec`: it reads a field with
+    `$unsigned` where the design has `$signed`, but the field is assigned to
+    a signed signal of the same width, so it looks equivalent by reading. No
+    proof has been run, and it stays in `dv/mutants/known.tsv`. Both waivers
+    of the mutant table are used (M04, M15).
+17. The sequence, intra 4x4, CABAC and rate groups of the top level run at
     seed 1 only.
-20. Place and route, equivalence checks of netlists and netlist simulation
-    are not set up.
-21. The entropy coder's coefficient store uses two-port macros at 38% of
+18. The testbench of `make test-rc` computes the size per macroblock in a
+    32-bit integer, which overflows for a picture of one macroblock at bit
+    rates near 2^32, so its one-macroblock pictures use a fixed
+    configuration. `make test-4state-top` was not run after the testbench
+    builds gained the coverage options.
+19. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
