@@ -275,13 +275,16 @@ Each line gives an open point and its reason.
    within one refresh period (`doc/encoder.rst` section 9.6). Left of the
    refresh column the search is limited and no macroblock is early-skipped,
    which costs bits on static scenes with refresh on.
-4. The source-fidelity check of the model fails on a case outside the
-   suite: `rc_pan_128x96`, 24 pictures in VBR at 100 kbit/s and 30 pictures
-   per second, gives 39 errors under CABAC and 20 under CAVLC from picture
-   10 on (worst RMS 7.6 against a bound of 3.75 at QP 15). The cause has not
-   been found. A bound taken from the frame QP where macroblocks are coded
-   at a higher QP, or P_Skip macroblocks, are the first suspects. The case
-   is not in the suite yet.
+4. The source-fidelity check of the model failed on a case outside the
+   suite on an intermediate tree, before the forced-macroblock coding was
+   merged: `rc_pan_128x96`, 24 pictures in VBR at 100 kbit/s and 30 pictures
+   per second, gave 39 errors under CABAC and 20 under CAVLC from picture 10
+   on (worst RMS 7.6 against a bound of 3.75 at QP 15). The same sequence
+   and rate on the final model, under CAVLC and CABAC with CPB sizes from
+   50,000 to 1,000,000 bits and the reset values of the other registers,
+   passed the check in a run outside the suite. The settings of the failing
+   run are not known exactly, its cause was not found, and the case is not
+   in the suite.
 5. The window banks grant the integer search port first, and motion
    compensation and the fractional search take turns after it. With every
    reader at full rate (`make test-wcache`), motion compensation and
