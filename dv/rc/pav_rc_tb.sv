@@ -144,6 +144,7 @@ module pav_rc_tb
   int          header_late;
   int          refresh_mode;
   bit          heavy;
+  bit          prompt_header;
   bit          tight;
 
   task automatic new_config(input bit first);
@@ -248,6 +249,7 @@ module pav_rc_tb
       header_bits = (room < 0) ? 0 : (room > 64'd1_000_000) ? 1_000_000 : int'(room);
     end
     header_wait = pick(0, 3) == 0 ? pick(20, 120) : pick(0, 4);
+    if (prompt_header) header_wait = 0;
     pav_rc_ref_header(header_bits, int'(coding.ipcm_limit));
     fork
       begin
@@ -416,6 +418,7 @@ module pav_rc_tb
     forced_refresh_mbs = 0;
     header_late      = 0;
     heavy            = 1'b0;
+    prompt_header    = 1'b0;
     tight            = 1'b0;
     refresh_mode     = 0;
     rate_pictures    = 0;
@@ -525,7 +528,9 @@ module pav_rc_tb
     tight        = 1'b0;
     refresh_mode = 0;
     // CBR pictures of one macroblock, whose access unit size arrives while the
-    // frame start multiplications still run
+    // frame start multiplications still run. Hd comes at once, because
+    // macroblock 0 waits for it.
+    prompt_header = 1'b1;
     new_config(1'b1);
     coding.rc_mode       = RC_CBR;
     coding.rc_frame_rate = 8'd30;
@@ -537,10 +542,11 @@ module pav_rc_tb
     height_mbs           = 1;
     scene                = 4;
     idr                  = 1'b1;
-    for (int picture = 0; picture < 8; picture++) begin
+    for (int picture = 0; picture < 16; picture++) begin
       run_picture(idr);
       idr = 1'b0;
     end
+    prompt_header = 1'b0;
     $display("pav_rc_tb: reference capped the filler in %0d pictures, %0d with a full history",
              pav_rc_ref_capped(), pav_rc_ref_full());
     $display("pav_rc_tb: %0d pictures (%0d CBR or VBR, %0d CBR), %0d macroblocks, %0d with filler",
