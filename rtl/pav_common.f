@@ -18,6 +18,7 @@ rtl/if/pav_skip_if.sv
 rtl/if/pav_src_rd_if.sv
 rtl/if/pav_stage_if.sv
 rtl/if/pav_syntax_if.sv
+rtl/if/pav_verdict_if.sv
 rtl/if/pav_win_rd_if.sv
 rtl/lib/pav_clk_gate.sv
 rtl/lib/pav_fifo.sv
