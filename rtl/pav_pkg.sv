@@ -66,7 +66,7 @@ package pav_pkg;
   localparam int SYNTAX_SLOTS = 3;
   localparam int SYNTAX_SLOT_W = 2;
   localparam int SYNTAX_WORDS = 27;
-  localparam int SYNTAX_WORD_INDEX_W = 5;
+  localparam int SYNTAX_WORD_INDEX_W = 6;
   localparam int SYNTAX_WORD_W = BLOCKS_4X4 * LEVEL_W;
 
   // Syntax buffer word index
@@ -76,6 +76,7 @@ package pav_pkg;
   localparam int SYN_CR_DC = 18;
   localparam int SYN_CB_AC0 = 19;
   localparam int SYN_CR_AC0 = 23;
+  localparam int SYN_PCM0 = 32;  // PCM samples of a flagged CABAC macroblock, 24 words
 
   // Job and status queues
   localparam int JOB_DEPTH = 4;
@@ -84,6 +85,7 @@ package pav_pkg;
   // Limits
   localparam int MB_QP_DELAY = 8;  // macroblock QP from bits up to n - MB_QP_DELAY
   localparam int IPCM_LIMIT_RESET = 3200;
+  localparam int IPCM_LIMIT_CABAC_CAP = 3200;
   localparam int LEVEL_CLIP_CAVLC = 2063;
 
   // ---------------------------------------------------------------------------
@@ -329,6 +331,8 @@ package pav_pkg;
     logic [QP_W-1:0]            qp;
     logic                       intra;
     logic                       forced_intra16;  // every level 0, mb_qp_delta 0, never I_PCM
+    logic                       pcm_check;       // CABAC bound over the limit, verdict follows
+    logic [15:0]                pcm_bound;
   } mb_decision_t;
 
   // S3 to entropy coder: macroblock header record
@@ -346,6 +350,8 @@ package pav_pkg;
     logic [BLOCKS_4X4-1:0]        prev_intra4_flags;
     logic [BLOCKS_4X4-1:0][2:0]   rem_intra4_modes;
     logic [QP_W-1:0]              qp;
+    logic                         pcm_check;          // code with a checkpoint, give a verdict
+    logic [15:0]                  pcm_bound;          // CABAC bound, 0 unless pcm_check
   } mb_syntax_t;
 
   // S3 to deblocking: side information per macroblock
@@ -353,9 +359,10 @@ package pav_pkg;
     mb_pos_t               pos;
     logic                  intra;
     logic                  pcm;
+    logic                  pcm_check;  // the verdict decides between this record and I_PCM
     logic [QP_W-1:0]       qp;
-    logic [BLOCKS_4X4-1:0] nonzero;  // luma 4x4 blocks in raster order
-    mv_t [BLOCKS_4X4-1:0]  vectors;  // luma 4x4 blocks in raster order
+    logic [BLOCKS_4X4-1:0] nonzero;    // luma 4x4 blocks in raster order
+    mv_t [BLOCKS_4X4-1:0]  vectors;    // luma 4x4 blocks in raster order
   } dbk_info_t;
 
   // Neighbour line buffer entry, per macroblock column

@@ -128,7 +128,7 @@ module pav_dbk_edge
   // Position and chroma component are not needed here
   // verilator lint_off UNUSEDSIGNAL
   logic unused;
-  assign unused = ^{cur_info.pos, select_op.component};
+  assign unused = ^{cur_info.pos, cur_info.pcm_check, select_op.component};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

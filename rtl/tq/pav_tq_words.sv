@@ -33,6 +33,7 @@ module pav_tq_words
 );
 
   localparam int WORD_INDEX_W = pav_pkg::SYNTAX_WORD_INDEX_W;
+  localparam int CODED_INDEX_W = $clog2(pav_pkg::SYNTAX_WORDS);
 
   function automatic logic [WORD_INDEX_W-1:0] block_word(input component_e comp,
                                                          input logic [1:0] x, input logic [1:0] y);
@@ -128,7 +129,8 @@ module pav_tq_words
             coded_words[pav_pkg::SYN_CR_DC] <= |level_nonzero[2*CHROMA_LANES-1:CHROMA_LANES];
           end
           default: begin
-            coded_words[block_word(level_tag.comp, level_tag.x, level_tag.y)] <= block_coded;
+            coded_words[CODED_INDEX_W'(block_word(level_tag.comp, level_tag.x, level_tag.y))] <=
+                block_coded;
             if (level_tag.comp == COMP_LUMA) begin
               luma_nonzero[{level_tag.y, level_tag.x}] <= block_coded;
             end else if (block_coded) begin
