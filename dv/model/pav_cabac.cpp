@@ -136,6 +136,28 @@ void CabacEncoder::flush() {
   out_->u(2, uint32_t(((low_ >> 7) & 3) | 1));
 }
 
+CabacEncoder::Checkpoint CabacEncoder::checkpoint() const {
+  Checkpoint saved;
+  for (int k = 0; k < cabac_context_count; k++) saved.contexts[k] = contexts_[k];
+  saved.low         = low_;
+  saved.range       = range_;
+  saved.outstanding = outstanding_;
+  saved.first_bit   = first_bit_;
+  saved.shifts      = shifts_;
+  saved.bins        = bins_;
+  return saved;
+}
+
+void CabacEncoder::restore(const Checkpoint &saved) {
+  for (int k = 0; k < cabac_context_count; k++) contexts_[k] = saved.contexts[k];
+  low_         = saved.low;
+  range_       = saved.range;
+  outstanding_ = saved.outstanding;
+  first_bit_   = saved.first_bit;
+  shifts_      = saved.shifts;
+  bins_        = saved.bins;
+}
+
 void CabacEncoder::encode(const CabacBin &bin) {
   switch (bin.kind) {
     case BinKind::DECISION: encode_decision(bin.context, bin.value); break;
@@ -677,6 +699,8 @@ long cabac_length_bound(const std::vector<CabacBin> &bins) {
   }
   return length;
 }
+
+int cabac_ipcm_limit(int ipcm_limit) { return ipcm_limit < cabac_ipcm_limit_cap ? ipcm_limit : cabac_ipcm_limit_cap; }
 
 int cabac_zero_words(int64_t bins, int pic_size_in_mbs, int64_t nal_bytes) {
   const int64_t excess = 3 * bins - 288 * int64_t(pic_size_in_mbs) - 32 * nal_bytes;

@@ -206,6 +206,13 @@ void BitWriter::append(const BitWriter &other) {
   for (size_t k = 0; k < other.bits_; k++) u(1, (other.data_[k >> 3] >> (7 - (k & 7))) & 1);
 }
 
+void BitWriter::truncate(size_t bits) {
+  if (bits >= bits_) return;
+  bits_ = bits;
+  data_.resize((bits + 7) >> 3);
+  if ((bits & 7) != 0) data_.back() &= uint8_t(0xFF00 >> (bits & 7));
+}
+
 int ue_len(uint32_t k) {
   int length = 0;
   while ((uint64_t(k) + 1) >> (length + 1)) length++;

@@ -442,9 +442,7 @@ void FrameCoder::write_macroblock(BitWriter &bw, int mb_x, int mb_y, const MbWor
 
   if (work.type == MbType::I_PCM) {
     while (!bw.byte_aligned()) bw.u(1, 0);
-    for (int k = 0; k < 256; k++) bw.u(8, source_mb_[k]);
-    for (int k = 0; k < 64; k++) bw.u(8, source_cb_[k]);
-    for (int k = 0; k < 64; k++) bw.u(8, source_cr_[k]);
+    for (int k = 0; k < 384; k++) bw.u(8, pcm_samples_[k]);
     return;
   }
 
@@ -625,6 +623,8 @@ void FrameCoder::code_macroblock(int mb_x, int mb_y, BitWriter &slice) {
   BitWriter macroblock;
   CabacMacroblock       syntax;
   std::vector<CabacBin> bins;
+  bool                  rewound = false;
+  record.checked_type = work.type;
   if (work.type != MbType::P_SKIP) {
     has_delta = work.type == MbType::I_16X16 || work.cbp_luma != 0 || work.cbp_chroma != 0;
     // a forced intra macroblock keeps QP_Y,PRED, so its mb_qp_delta is 0
@@ -634,18 +634,48 @@ void FrameCoder::code_macroblock(int mb_x, int mb_y, BitWriter &slice) {
       syntax             = cabac_syntax(work, qp_delta, last);
       bins               = cabac_bins(mb_x, mb_y, syntax);
       record.syntax_bits = int(cabac_length_bound(bins));
+      record.ipcm_flagged =
+          !work.forced_intra16 && record.syntax_bits > cabac_ipcm_limit(job_.ipcm_limit);
     } else {
       if (p_picture) macroblock.ue(uint32_t(skip_run_));
       write_macroblock(macroblock, mb_x, mb_y, work, qp_delta);
       record.syntax_bits = int(macroblock.bit_count());
+      if (!work.forced_intra16 && record.syntax_bits > job_.ipcm_limit) {
+        work.type  = MbType::I_PCM;
+        work.intra = true;
+        qp_y       = qp_pred_;
+        has_delta  = false;
+        std::copy(source_mb_, source_mb_ + 256, pcm_samples_);
+        std::copy(source_cb_, source_cb_ + 64, pcm_samples_ + 256);
+        std::copy(source_cr_, source_cr_ + 64, pcm_samples_ + 320);
+      }
     }
-    if (!work.forced_intra16 && record.syntax_bits > job_.ipcm_limit) {
+  }
+
+  // exact check of a flagged macroblock: trial coding, then rewind to the checkpoint
+  if (record.ipcm_flagged) {
+    const CabacEncoder::Checkpoint saved      = cabac_->checkpoint();
+    const size_t                   slice_bits = slice.bit_count();
+    write_cabac(bins, slice);
+    record.ipcm_shifts = int(cabac_->shifts() - saved.shifts);
+    cabac_->restore(saved);
+    slice.truncate(slice_bits);
+    if (record.ipcm_shifts > cabac_ipcm_limit(job_.ipcm_limit)) {
+      rewound = true;
+      reconstruct(mb_x, mb_y, work);
+      for (int y = 0; y < 16; y++)
+        for (int x = 0; x < 16; x++) pcm_samples_[16 * y + x] = recon.y(16 * mb_x + x, 16 * mb_y + y);
+      for (int component = 0; component < 2; component++)
+        for (int y = 0; y < 8; y++)
+          for (int x = 0; x < 8; x++)
+            pcm_samples_[256 + 64 * component + 8 * y + x] = recon.c(component, 8 * mb_x + x, 8 * mb_y + y);
       work.type  = MbType::I_PCM;
       work.intra = true;
       qp_y       = qp_pred_;
       has_delta  = false;
     }
   }
+  record.ipcm_rewound = rewound;
   if (cabac && (work.type == MbType::P_SKIP || work.type == MbType::I_PCM)) {
     syntax = cabac_syntax(work, 0, last);
     bins   = cabac_bins(mb_x, mb_y, syntax);
@@ -681,11 +711,11 @@ void FrameCoder::code_macroblock(int mb_x, int mb_y, BitWriter &slice) {
         write_macroblock(slice, mb_x, mb_y, work, 0);
       }
       for (int y = 0; y < 16; y++)
-        for (int x = 0; x < 16; x++) recon.y(16 * mb_x + x, 16 * mb_y + y) = source_mb_[16 * y + x];
+        for (int x = 0; x < 16; x++) recon.y(16 * mb_x + x, 16 * mb_y + y) = pcm_samples_[16 * y + x];
       for (int y = 0; y < 8; y++) {
         for (int x = 0; x < 8; x++) {
-          recon.c(0, 8 * mb_x + x, 8 * mb_y + y) = source_cb_[8 * y + x];
-          recon.c(1, 8 * mb_x + x, 8 * mb_y + y) = source_cr_[8 * y + x];
+          recon.c(0, 8 * mb_x + x, 8 * mb_y + y) = pcm_samples_[256 + 8 * y + x];
+          recon.c(1, 8 * mb_x + x, 8 * mb_y + y) = pcm_samples_[320 + 8 * y + x];
         }
       }
       for (auto &count : state.luma_coeff) count = 16;
@@ -907,9 +937,7 @@ void FrameCoder::write_cabac(const std::vector<CabacBin> &bins, BitWriter &slice
     if (bins[k].kind != BinKind::TERMINATE || bins[k].value == 0 || k + 1 == bins.size()) continue;
     const size_t start = slice.bit_count();
     while (!slice.byte_aligned()) slice.u(1, 0);
-    for (int i = 0; i < 256; i++) slice.u(8, source_mb_[i]);
-    for (int i = 0; i < 64; i++) slice.u(8, source_cb_[i]);
-    for (int i = 0; i < 64; i++) slice.u(8, source_cr_[i]);
+    for (int i = 0; i < 384; i++) slice.u(8, pcm_samples_[i]);
     pcm_bits_ += 3 + int64_t(slice.bit_count() - start);
     cabac_->start(slice);
   }

@@ -107,7 +107,8 @@ std::vector<FidelityMacroblock> fidelity_macroblocks(const std::vector<MbRecord>
   list.reserve(records.size());
   for (const MbRecord &record : records) {
     FidelityMacroblock entry;
-    entry.type   = record.type;
+    // a rewound macroblock carries its own reconstruction as PCM samples
+    entry.type   = record.ipcm_rewound ? record.checked_type : record.type;
     entry.qp     = record.rate_qp;
     entry.exempt = record.forced || (cavlc && record.largest_level >= 2063);
     list.push_back(entry);

@@ -210,6 +210,8 @@ class FrameCoder {
   uint8_t source_mb_[256];
   uint8_t source_cb_[64];
   uint8_t source_cr_[64];
+  // I_PCM samples: the source under CAVLC, the unfiltered reconstruction after a rewind
+  uint8_t pcm_samples_[384];
 
   int skip_run_ = 0;
   int qp_pred_  = 0;

@@ -101,6 +101,8 @@ class BitWriter {
   size_t                      bit_count() const;
   const std::vector<uint8_t> &bytes() const;
   void                        append(const BitWriter &other);
+  // drops every bit from position bits on
+  void                        truncate(size_t bits);
 
  private:
   std::vector<uint8_t> data_;
@@ -186,6 +188,19 @@ class CabacEncoder {
   int64_t shifts() const { return shifts_; }
   int64_t bins() const { return bins_; }
 
+  // Entropy state that coding a macroblock changes, for the I_PCM rewind
+  struct Checkpoint {
+    CabacContext contexts[cabac_context_count];
+    int          low;
+    int          range;
+    int          outstanding;
+    bool         first_bit;
+    int64_t      shifts;
+    int64_t      bins;
+  };
+  Checkpoint checkpoint() const;
+  void       restore(const Checkpoint &saved);
+
  private:
   void renormalize();
   void put_bit(int bit);
@@ -270,6 +285,9 @@ constexpr int cabac_record_words          = 456;
 
 // Length bound L of the I_PCM check under CABAC (encoder specification, section 7.5)
 long cabac_length_bound(const std::vector<CabacBin> &bins);
+// Limit of the I_PCM check under CABAC (encoder specification, section 7.5)
+constexpr int cabac_ipcm_limit_cap = 3200;
+int cabac_ipcm_limit(int ipcm_limit);
 // cabac_zero_word count of the encoder specification, section 3.5
 int cabac_zero_words(int64_t bins, int pic_size_in_mbs, int64_t nal_bytes);
 
@@ -457,6 +475,12 @@ struct MbRecord {
   bool    forced;        // forced by the frame bit limit of rate control
   bool    lifted;        // QP lifted to 51 by the frame bit limit
   int     syntax_bits;   // length L of the I_PCM check, 0 for P_Skip
+  // Exact check under CABAC: flagged when L passes the capped limit, then the shifts
+  // of the trial coding and the type it had before a rewind to I_PCM
+  bool    ipcm_flagged;
+  bool    ipcm_rewound;
+  int     ipcm_shifts;
+  MbType  checked_type;
   int     largest_level; // largest coded level magnitude, 0 for P_Skip and I_PCM
   // S1
   int16_t skip_vector_x;

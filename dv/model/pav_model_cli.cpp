@@ -29,6 +29,7 @@ void usage() {
                "  --search-range N       SEARCH_RANGE_X, 32 or 64\n"
                "  --integer-fractional   first form of the fractional search\n"
                "  --intra4x4             intra 4x4 search built\n"
+               "  --report               one line per frame: size, I_PCM, flagged and rewound macroblocks\n"
                "The reconstruction is written cropped to the picture size, as a decoder outputs it.\n";
 }
 
@@ -38,6 +39,7 @@ int main(int argc, char **argv) {
   JobConfig    job;
   BuildOptions options;
   int          frames = -1;
+  bool         report = false;
   std::vector<std::string> files;
   job.width  = 0;
   job.height = 0;
@@ -77,6 +79,7 @@ int main(int argc, char **argv) {
     else if (argument == "--cabac") job.entropy_mode = 1;
     else if (argument == "--integer-fractional") options.full_fractional_search = false;
     else if (argument == "--intra4x4") options.intra4x4_search = true;
+    else if (argument == "--report") report = true;
     else if (argument.size() > 1 && argument[0] == '-') {
       usage();
       return 2;
@@ -112,6 +115,24 @@ int main(int argc, char **argv) {
       std::memcpy(source.chroma.data(), buffer.data() + source.luma.size(), source.chroma.size());
       FrameResult result = encoder.encode(job, source, coded == 0 ? nullptr : &reference);
       output.write(reinterpret_cast<const char *>(result.bytes.data()), std::streamsize(result.bytes.size()));
+      if (report) {
+        static const char *const names[8] = {"P_Skip", "P_L0_16x16", "P_L0_L0_16x8", "P_L0_L0_8x16",
+                                             "P_8x8",  "I_16x16",    "I_NxN",        "I_PCM"};
+        int pcm = 0, flagged = 0, rewound = 0;
+        int by_type[8] = {};
+        for (const MbRecord &record : result.macroblocks) {
+          pcm += record.type == MbType::I_PCM;
+          flagged += record.ipcm_flagged;
+          rewound += record.ipcm_rewound;
+          if (record.ipcm_rewound) by_type[int(record.checked_type)]++;
+        }
+        std::cout << "frame " << coded << " " << (result.type == FrameType::P ? "P" : "IDR") << ": "
+                  << result.bytes.size() << " bytes, " << result.macroblocks.size() << " macroblocks, I_PCM "
+                  << pcm << ", flagged " << flagged << ", rewound " << rewound;
+        for (int type = 0; type < 8; type++)
+          if (by_type[type] != 0) std::cout << " " << names[type] << " " << by_type[type];
+        std::cout << ", cabac_zero_words " << result.cabac_zero_words << "\n";
+      }
       if (recon_file) {
         for (int y = 0; y < job.height; y++)
           recon_file.write(reinterpret_cast<const char *>(&result.recon.luma[size_t(y) * result.recon.stride]), job.width);

@@ -1124,14 +1124,19 @@ std::string read_back(const FrameResult &result, const JobConfig &job, const Cab
       skip_count++;
       continue;
     }
+    // exact check: only a flagged macroblock whose shifts pass the capped limit is I_PCM
+    const int limit = cabac_ipcm_limit(job.ipcm_limit);
+    if (record.ipcm_flagged != (record.syntax_bits > limit)) return "I_PCM flag" + at;
+    if (record.ipcm_rewound != (record.ipcm_flagged && record.ipcm_shifts > limit)) return "I_PCM verdict" + at;
+    if ((mb.type == MbType::I_PCM) != record.ipcm_rewound) return "I_PCM without a rewind" + at;
+    if (record.ipcm_flagged && record.ipcm_shifts > record.syntax_bits) return "shifts above the bound" + at;
     if (mb.type == MbType::I_PCM) {
       pcm_count++;
       const int mb_x = int(n) % width_mbs;
       const int mb_y = int(n) / width_mbs;
       for (int k = 0; k < 256; k++) {
-        const int x = std::min(16 * mb_x + (k & 15), job.width - 1);
-        const int y = std::min(16 * mb_y + (k >> 4), job.height - 1);
-        if (mb.pcm[k] != source.y(x, y)) return "pcm_sample_luma" + at;
+        if (mb.pcm[k] != result.unfiltered.y(16 * mb_x + (k & 15), 16 * mb_y + (k >> 4)))
+          return "pcm_sample_luma" + at;
       }
       continue;
     }
