@@ -90,6 +90,7 @@ std::vector<std::string> run_case(const StreamCase& entry, int search_range_x, c
   for (const std::string& line : unmet_needs(entry.needs, results, coded_jobs)) errors.push_back(line);
   for (const std::string& line : unmet_cover(entry.needs, cover_hit)) errors.push_back(line);
   for (const std::string& line : unmet_stream_needs(entry.needs, parsed)) errors.push_back(line);
+  for (const std::string& line : unmet_ipcm_needs(entry.needs, results, parsed)) errors.push_back(line);
   for (const std::string& line : unmet_fidelity(entry.needs, fidelity)) errors.push_back(line);
   std::printf("    pictures before deblocking: error at most %.2f of the source bounds\n", worst_unfiltered);
   if (fidelity.frames != 0) {
@@ -175,7 +176,10 @@ int main(int argc, char** argv) {
   // Every cover point must be needed by some case
   std::set<std::string> needed;
   for (const StreamCase& entry : cases) needed.insert(entry.needs.cover.begin(), entry.needs.cover.end());
-  for (const std::string& point : intra4x4_cover_points()) {
+  for (const StreamCase& entry : cases) needed.insert(entry.needs.ipcm_cover.begin(), entry.needs.ipcm_cover.end());
+  std::vector<std::string> points = intra4x4_cover_points();
+  points.insert(points.end(), ipcm_cover_points().begin(), ipcm_cover_points().end());
+  for (const std::string& point : points) {
     if (needed.count(point) != 0) continue;
     std::printf("  fail cover point %s is needed by no case\n", point.c_str());
     failed.push_back(point);

@@ -507,6 +507,9 @@ void StreamRunner::check(const std::string& stem) {
   for (const std::string& line : unmet_stream_needs(case_.needs, parsed)) {
     harness_.check(false, "stimulus: " + line);
   }
+  for (const std::string& line : unmet_ipcm_needs(case_.needs, model_frames_, parsed)) {
+    harness_.check(false, "stimulus: " + line);
+  }
   for (const std::string& line : unmet_cover(case_.needs, cover_hit)) harness_.check(false, line);
   check_events();
 }

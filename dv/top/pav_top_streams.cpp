@@ -207,6 +207,57 @@ void add_intra4_cases(std::vector<StreamCase>& cases) {
 }
 
 // -----------------------------------------------------------------------------
+// Exact CABAC I_PCM check
+// -----------------------------------------------------------------------------
+std::vector<JobSpec> with_limit(std::vector<JobSpec> jobs, uint32_t limit) {
+  for (JobSpec& job : jobs) job.ipcm_limit = limit;
+  return jobs;
+}
+
+void add_ipcm_cases(std::vector<StreamCase>& cases) {
+  const uint32_t       lossless = qp(0, 0, 0, 51);
+  std::vector<JobSpec> mix      = with_cabac(with_qp(sequence_jobs("ipcmmix_128x96", 3), lossless));
+
+  StreamCase rewind = make_case("cabac_ipcm_rewind_qp0", "ipcm", mix);
+  rewind.needs.ipcm_cover = {"rewind_idr_i16x16",       "rewind_idr_i4x4",         "rewind_p_inter",
+                             "rewind_p_i4x4",           "fits_idr",                "fits_p",
+                             "rewind_inter_then_skip",  "rewind_inter_then_inter", "rewind_i4x4_then_i4x4",
+                             "rewind_last_column_above_inter", "rewind_after_i4x4", "rewind_after_skip"};
+  cases.push_back(rewind);
+
+  // Under the lower limit the plane macroblocks of the P pictures, intra
+  // 16x16, are rewound too
+  StreamCase lowered = make_case("cabac_ipcm_limit_1900", "ipcm", with_limit(mix, 1900));
+  lowered.needs.ipcm_cover          = {"rewind_p_i16x16", "rewind_idr_i16x16"};
+  lowered.needs.rewinds_per_picture = 20;
+  cases.push_back(lowered);
+
+  // Ring of the smallest legal size, read at once
+  StreamCase ring = make_case("cabac_ipcm_ring_256", "ipcm", mix);
+  ring.ring_size        = 256;
+  ring.needs.ipcm_cover = {"rewind_idr_i4x4", "rewind_p_inter", "fits_idr", "fits_p"};
+  cases.push_back(ring);
+
+  StreamCase zero = make_case("cabac_ipcm_zero_words_qp0", "ipcm",
+                              with_cabac(with_qp(sequence_jobs("ipcmtile_128x64", 3), lossless)));
+  zero.needs.ipcm_cover = {"rewind_zero_words", "rewind_p_inter"};
+  cases.push_back(zero);
+
+  // CBR with the macroblock QP held low enough for rewinds
+  std::vector<JobSpec> rated = mix;
+  for (JobSpec& job : rated) {
+    job.qp          = qp(2, 2, 0, 6);
+    job.rc_mode     = rc_mode(1, 30);
+    job.rc_bitrate  = 1800000;
+    job.rc_cpb_size = 3600000;
+  }
+  StreamCase cbr = make_case("cabac_ipcm_cbr", "ipcm", rated);
+  cbr.needs.ipcm_cover = {"rewind_idr_i4x4", "rewind_p_inter"};
+  cbr.rate.buffer      = true;
+  cases.push_back(cbr);
+}
+
+// -----------------------------------------------------------------------------
 // CABAC group
 // -----------------------------------------------------------------------------
 void add_cabac_cases(std::vector<StreamCase>& cases) {
@@ -239,7 +290,10 @@ void add_cabac_cases(std::vector<StreamCase>& cases) {
   qp51.needs.long_suffix_bins = 9;
   cases.push_back(qp51);
 
-  StreamCase pcm = make_case("cabac_ipcm_mid_slice", "cabac", with_cabac(sequence_jobs("pcmpatch_128x96", 3)));
+  // The noise macroblocks stay within the standard limit by their exact
+  // length, so the limit is lowered for them to turn I_PCM
+  StreamCase pcm = make_case("cabac_ipcm_mid_slice", "cabac",
+                             with_limit(with_cabac(sequence_jobs("pcmpatch_128x96", 3)), 2000));
   pcm.needs.ipcm_mid_slice = true;
   cases.push_back(pcm);
 
@@ -260,7 +314,8 @@ void add_cabac_cases(std::vector<StreamCase>& cases) {
   // Short cases of the encode group, which runs at the default and the 64-bit
   // bus build
   cases.push_back(make_case("cabac_encode_crop_302x170", "encode", with_cabac(sequence_jobs("pan_302x170", 2))));
-  StreamCase patch = make_case("cabac_encode_ipcm_128x96", "encode", with_cabac(sequence_jobs("pcmpatch_128x96", 2)));
+  StreamCase patch = make_case("cabac_encode_ipcm_128x96", "encode",
+                               with_limit(with_cabac(sequence_jobs("pcmpatch_128x96", 2)), 2000));
   patch.needs.ipcm_mid_slice = true;
   cases.push_back(patch);
 }
@@ -581,6 +636,7 @@ const std::vector<StreamCase>& stream_cases() {
     add_robust_cases(list);
     add_intra4_cases(list);
     add_cabac_cases(list);
+    add_ipcm_cases(list);
     add_rate_cases(list);
     add_rc_cases(list);
     add_long_rc_cases(list);
@@ -891,7 +947,9 @@ std::vector<std::string> fidelity_errors(const ParsedPicture& picture, const Job
     pav_model::FidelityMacroblock entry;
     entry.type   = model_type(mb.type);
     entry.qp     = mb.qp;
-    entry.exempt = mb.largest_level >= 2063;
+    // Under CABAC an I_PCM macroblock carries its own reconstruction, whose
+    // quantization QP the stream does not give
+    entry.exempt = mb.largest_level >= 2063 || (picture.cabac && mb.type == ParsedType::kPcm);
     list.push_back(entry);
   }
   pav_model::JobConfig       config = pav_model::decode_job(job_registers(job));
@@ -1168,11 +1226,15 @@ void unmet_bound_needs(const std::vector<pav_model::FrameResult>& frames, const 
   if (plain.type == pav_model::MbType::I_PCM || plain.syntax_bits > limit) {
     unmet.push_back("macroblock 0 is over IPCM_LIMIT under CAVLC (" + std::to_string(plain.syntax_bits) + " bits)");
   }
-  if (coded.syntax_bits <= limit) {
+  std::printf("    macroblock 0 under CABAC: %s, %d shifts\n", coded.ipcm_flagged ? "flagged" : "not flagged",
+              coded.ipcm_shifts);
+  if (coded.syntax_bits <= limit || !coded.ipcm_flagged) {
     unmet.push_back("the CABAC bound of macroblock 0 is within IPCM_LIMIT (" + std::to_string(coded.syntax_bits) +
                     " bits)");
   }
-  if (coded.type != pav_model::MbType::I_PCM) unmet.push_back("macroblock 0 is not I_PCM under CABAC");
+  if ((coded.type == pav_model::MbType::I_PCM) != (coded.ipcm_shifts > std::min(limit, 3200))) {
+    unmet.push_back("the verdict of macroblock 0 does not follow its shifts");
+  }
 }
 
 }  // namespace

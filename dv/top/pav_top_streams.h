@@ -78,8 +78,14 @@ struct CaseNeeds {
   bool lifted      = false;  // some macroblock is lifted to QP 51
 
   // Macroblock 0 of the first picture is within IPCM_LIMIT by its CAVLC length
-  // and above it by its CABAC bound, and is I_PCM (CABAC)
+  // and above it by its CABAC bound, so it is flagged under CABAC, and its
+  // verdict follows its shifts
   bool ipcm_cabac_only  = false;
+
+  // Cover points of the exact CABAC I_PCM check that the case must hit, and
+  // the fewest rewinds to I_PCM every picture must hold
+  std::vector<std::string> ipcm_cover;
+  int                      rewinds_per_picture = 0;
 };
 
 // Rate control checks made on the coded stream itself, never on the model
@@ -178,6 +184,13 @@ std::vector<std::string> unmet_skip_needs(const CaseNeeds& needs, const std::vec
 // The stimulus conditions a case needs, measured on the parsed stream. A case
 // that needs them and has no parsed picture fails.
 std::vector<std::string> unmet_stream_needs(const CaseNeeds& needs, const std::vector<ParsedPicture>& pictures);
+
+// Cover points of the exact CABAC I_PCM check, from the stream's parse and the
+// model's records of the same frames
+const std::vector<std::string>& ipcm_cover_points();
+std::vector<std::string>        unmet_ipcm_needs(const CaseNeeds& needs,
+                                                 const std::vector<pav_model::FrameResult>& frames,
+                                                 const std::vector<ParsedPicture>& pictures);
 
 pav_model::Picture to_model_picture(const Nv12& frame);
 

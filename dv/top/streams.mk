@@ -9,14 +9,14 @@ STREAM_CASES   := testsrc_352x288 testsrc2_640x360 testsrc2_1920x1080 smptebars_
                   edges_352x288 skipintra_320x192 noise_64x48 directions_208x96 text_184x58 \
                   colour_256x144 stripes_256x144 pan_320x240 checker_96x64 pcmpatch_128x96 rc_pan_320x240 \
                   rc_static_after_pan_320x240 rc_detail_after_static_320x240 rc_pan_128x96 rc_pan_176x96 rc_pan_96x64 \
-                  rc_quiet_128x96 rc_quiet_176x144 rc_cut_128x96
+                  rc_quiet_128x96 rc_quiet_176x144 rc_cut_128x96 ipcmmix_128x96 ipcmtile_128x64
 STREAM_FILES   := $(addprefix $(CASES_OUT)/,$(addsuffix .nv12,$(STREAM_CASES)))
 STREAM_CPP     := dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp dv/top/pav_top_cabac_parse.cpp \
                   dv/top/pav_top_cover.cpp \
                   dv/top/pav_top_stream_run.cpp dv/top/pav_top_rate.cpp \
                   dv/top/pav_top_cases.cpp \
                   dv/top/pav_top_measure.cpp dv/top/pav_top_clk_probe.cpp \
-                  dv/top/pav_top_pipe_probe.cpp dv/top/pav_top_skip_needs.cpp
+                  dv/top/pav_top_pipe_probe.cpp dv/top/pav_top_skip_needs.cpp dv/top/pav_top_ipcm_needs.cpp
 STREAM_SV      := dv/top/pav_clk_probe.sv dv/top/pav_pipe_probe.sv dv/top/pav_state_probe.sv
 STREAM_BUILD   := $(TOP_TB_BUILD)/streams
 STREAM_BIN     := $(STREAM_BUILD)/Vpav_top
@@ -24,7 +24,8 @@ STREAM_RUN     := $(STREAM_BIN) --seed 1 $(TOP_TB_RUN) +verilator+seed+1
 MODEL_CASES    := $(TOP_TB_BUILD)/model_cases
 
 .PHONY: test-top-cases-model test-top-streams test-top-stream-group test-top-corner-group \
-        test-top-robust-group test-top-intra4-group test-top-cabac-group test-top-rc-group test-top-rc-long \
+        test-top-robust-group test-top-intra4-group test-top-cabac-group test-top-ipcm-group test-top-rc-group \
+        test-top-rc-long \
         test-top-rc-random test-top-rate \
         test-top-measure
 .PHONY: test-top-corner-group-seed2 test-top-robust-group-seed2 test-top-seeds
@@ -36,7 +37,7 @@ $(CASES_OUT)/%.nv12: $(CASES_DIR)/pav_cases.sh $(CASES_DIR)/pav_synth.py
 # range and the stimulus conditions of each case
 MODEL_CASES_CPP := dv/top/pav_top_model_cases.cpp dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp \
                    dv/top/pav_top_cabac_parse.cpp dv/top/pav_top_cover.cpp dv/top/pav_top_skip_needs.cpp \
-                   dv/top/pav_top_rate.cpp \
+                   dv/top/pav_top_ipcm_needs.cpp dv/top/pav_top_rate.cpp \
                    dv/top/pav_top_known.cpp
 
 $(MODEL_CASES)/pav_top_model_cases: $(MODEL_CASES_CPP) $(wildcard dv/top/*.h) $(MODEL_SRC) $(MODEL_HDR)
@@ -67,6 +68,9 @@ test-top-intra4-group: $(STREAM_BIN) $(STREAM_FILES)
 test-top-cabac-group: $(STREAM_BIN) $(STREAM_FILES)
 	$(STREAM_RUN) --group cabac
 
+test-top-ipcm-group: $(STREAM_BIN) $(STREAM_FILES)
+	$(STREAM_RUN) --group ipcm
+
 test-top-rc-group: $(STREAM_BIN) $(STREAM_FILES)
 	$(STREAM_RUN) --group rc
 
@@ -93,9 +97,9 @@ test-top-robust-group-seed2: $(STREAM_BIN) $(STREAM_FILES)
 test-top-seeds: $(STREAM_BIN) $(STREAM_FILES)
 	set -e; $(foreach seed,$(SEEDS),$(call stream_run_at,$(seed)) $(SELECT);)
 
-# The seven groups and the second seed, side by side under make -j 2
+# The eight groups and the second seed, side by side under make -j 2
 test-top-streams: test-top-stream-group test-top-corner-group test-top-robust-group test-top-intra4-group \
-                  test-top-cabac-group test-top-rc-group test-top-rc-random test-top-corner-group-seed2 \
+                  test-top-cabac-group test-top-ipcm-group test-top-rc-group test-top-rc-random test-top-corner-group-seed2 \
                   test-top-robust-group-seed2
 	@echo "PASS test-top-streams"
 

@@ -66,6 +66,10 @@ case $name in
                          --pan-x -1.5 --pan-y -1.5 ;;
   checker_96x64)       synth checker --width 96 --height 64 --frames 3 ;;
   pcmpatch_128x96)     synth noisepatch --width 128 --height 96 --frames 3 --seed 19 --pan-x 1.5 ;;
+  ipcmmix_128x96)      synth mix --width 128 --height 96 --frames 3 --seed 89 --noise 3 \
+                         --plane-noise 6 ;;
+  ipcmtile_128x64)     synth mix --layout tile --width 128 --height 64 --frames 3 --seed 97 \
+                         --noise 3 ;;
   pan_320x240)         synth camera --width 320 --height 240 --frames 60 --seed 19 \
                          --pan-x 1.35 --pan-y -0.55 --rotate 0.12 --noise 1 ;;
   bars_after_pan_320x240)

@@ -456,12 +456,89 @@ def noise_patch_sequence(args):
 
 
 # -----------------------------------------------------------------------------
+# Macroblocks of chosen kinds, one letter each in a layout, row by row:
+#   f  flat grey, static
+#   t  static texture
+#   p  texture panning by (2, 1) samples per frame
+#   m  fixed noise panning by (-3, 2) samples per frame, with fresh noise added
+#   n  fresh uniform noise in every frame
+#   g  flat grey with fresh Gaussian noise in every frame
+#   r  one plane across the picture, of another slope and with fresh Gaussian
+#      noise in every frame
+#   z  a 4x4 tile added once more in every frame, so that every 4x4 block has
+#      the same residual and CABAC adds cabac_zero_words at QP 0
+# At QP 0 the kinds m, n and r pass the I_PCM limit under CABAC as inter,
+# intra 4x4 and intra 16x16 macroblocks
+# -----------------------------------------------------------------------------
+TILE = np.array([[-1, -1, 0, -1], [-1, 0, -3, -3], [2, -3, -2, 5], [-2, 1, -2, 5]])
+
+MIX_LAYOUTS = {
+    "mix": ["rrrtntgt",
+            "rrrnntft",
+            "rrrmfmmm",
+            "fffmpmmm",
+            "ttffffpp",
+            "tnttfftt"],
+    "tile": ["zzzzzzzz",
+             "zzznzzzz",
+             "zzzzzzmz",
+             "zzzzzzzz"],
+}
+
+
+def mix_sequence(args):
+    layout = MIX_LAYOUTS[args.layout]
+    if args.width != 16 * len(layout[0]) or args.height != 16 * len(layout):
+        sys.exit("the layout does not fit the picture size")
+    texture = Texture(args.seed)
+    rng = np.random.default_rng(args.seed + 1)
+    field = rng.integers(0, 256, (args.height + 64, args.width + 64)).astype(np.float64)
+    frames = []
+    for index in range(args.frames):
+        rows, columns = np.mgrid[0:args.height, 0:args.width].astype(np.float64)
+        still = 0.25 * (texture.luma(columns, rows) - 128.0) + 128.0
+        panned = 0.25 * (texture.luma(columns + 2 * index, rows + index) - 128.0) + 128.0
+        field_rows = (np.arange(args.height) + 32 - 2 * index) % field.shape[0]
+        field_columns = (np.arange(args.width) + 32 + 3 * index) % field.shape[1]
+        moving = field[np.ix_(field_rows, field_columns)] + rng.normal(0.0, args.noise, (args.height, args.width))
+        fresh = rng.integers(0, 256, (args.height, args.width)).astype(np.float64)
+        grain = 128.0 + rng.normal(0.0, 24.0, (args.height, args.width))
+        plane = (128.0 + (3.0 - index) * (columns - 24.0) + (1.5 + index) * (rows - 24.0)
+                 + rng.normal(0.0, args.plane_noise, rows.shape))
+        tiled = 128.0 + (index + 1) * TILE[rows.astype(int) % 4, columns.astype(int) % 4]
+        sources = {"f": np.full((args.height, args.width), 128.0), "t": still, "p": panned, "m": moving,
+                   "n": fresh, "g": grain, "r": plane, "z": tiled}
+        luma = np.empty((args.height, args.width))
+        cb = np.empty((args.height // 2, args.width // 2))
+        cr = np.empty_like(cb)
+        for row, kinds in enumerate(layout):
+            for column, kind in enumerate(kinds):
+                top, left = 16 * row, 16 * column
+                block = sources[kind][top:top + 16, left:left + 16]
+                luma[top:top + 16, left:left + 16] = block
+                chroma_rows, chroma_columns = np.mgrid[top // 2:top // 2 + 8, left // 2:left // 2 + 8]
+                if kind in "ft":
+                    cb[top // 2:top // 2 + 8, left // 2:left // 2 + 8] = 128.0
+                    cr[top // 2:top // 2 + 8, left // 2:left // 2 + 8] = 128.0
+                elif kind == "z":
+                    cb[top // 2:top // 2 + 8, left // 2:left // 2 + 8] = (
+                        128 + (index + 1) * TILE[chroma_columns % 4, chroma_rows % 4])
+                    cr[top // 2:top // 2 + 8, left // 2:left // 2 + 8] = (
+                        128 + (index + 1) * TILE[chroma_columns % 4, chroma_rows % 4])
+                else:
+                    cb[top // 2:top // 2 + 8, left // 2:left // 2 + 8] = block[0::2, 0::2]
+                    cr[top // 2:top // 2 + 8, left // 2:left // 2 + 8] = block[1::2, 1::2]
+        frames.append(nv12(to_bytes(luma), to_bytes(cb), to_bytes(cr)))
+    return frames
+
+
+# -----------------------------------------------------------------------------
 # Command line
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="Write a synthetic raw NV12 sequence")
     parser.add_argument("kind", choices=["camera", "cut", "edges", "skipintra", "noise", "directions",
-                                         "text", "colour", "stripes", "checker", "noisepatch", "quiet"])
+                                         "text", "colour", "stripes", "checker", "noisepatch", "quiet", "mix"])
     parser.add_argument("output")
     parser.add_argument("--width", type=int, required=True)
     parser.add_argument("--height", type=int, required=True)
@@ -478,6 +555,8 @@ def main():
     parser.add_argument("--after-rotate", type=float, default=0.0)
     parser.add_argument("--after-noise", type=float, default=0.0)
     parser.add_argument("--quiet-rows", type=int, default=0, help="flat macroblock rows at the top")
+    parser.add_argument("--plane-noise", type=float, default=6.0, help="noise of the plane kind of mix")
+    parser.add_argument("--layout", default="mix", choices=sorted(MIX_LAYOUTS), help="macroblock kinds")
     args = parser.parse_args()
     if args.width % 2 or args.height % 2:
         sys.exit("width and height must be even")
@@ -490,7 +569,7 @@ def main():
                   "skipintra": skip_intra_sequence, "noise": noise_sequence, "directions": direction_sequence,
                   "text": text_sequence, "colour": colour_sequence, "stripes": stripe_sequence,
                   "checker": checker_sequence, "noisepatch": noise_patch_sequence,
-                  "quiet": quiet_sequence}
+                  "quiet": quiet_sequence, "mix": mix_sequence}
     frames = generators[args.kind](args)
     with open(args.output, "wb") as output:
         for frame in frames:
