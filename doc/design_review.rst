@@ -9,7 +9,8 @@ The architecture was reviewed before design work by working concrete cases
 through it: requests that meet on the same state, full queues, errors and
 resets in mid-operation, and its cycle and traffic budgets. A second pass over
 the plan and the requirements added the findings R9 to R14, and the integration
-of the CABAC path added R15 and R16. Each finding is
+of the CABAC path added R15 and R16. The exact CABAC I_PCM check added R17
+to R22. Each finding is
 kept below with its failing case, severity, the fix and the test or run that
 covers it. A finding whose test needs a part that is not built yet says so.
 
@@ -235,3 +236,79 @@ The findings are listed in the following table.
        modes. test-ec-cabac compares the value of every forwarded mark with
        the model's shifts and written bits. The CABAC cases of the group rc
        run CBR and VBR on the design against the model.
+   * - R17
+     - Under CABAC a macroblock was coded as I_PCM whenever the state-free
+       bound of six bits per context-coded bin passed the limit, although
+       its exact length is often far lower. In pcmpatch_128x96 at QP 26,
+       9 macroblocks of the IDR picture and 10 of each P picture were
+       I_PCM for lengths within the limit.
+     - high
+     - The bound only flags a macroblock. The entropy coder codes a flagged
+       macroblock from a saved state and rewinds it to I_PCM only when its
+       shifts pass the limit (encoder specification, section 7.5).
+     - pav_model_cli --report on pcmpatch_128x96 at QP 26: 9, 10 and 10
+       I_PCM macroblocks with the bound, none with the exact check, every
+       noise macroblock flagged and fitting. The model at the bound gave no
+       I_PCM macroblock in the CABAC 640x360 rotation at QP 26, so that
+       sequence shows no change. test-model-ffmpeg-cabac decodes the model's
+       rewinds, and the group ipcm of make test-top-streams runs them on
+       the design (test plan, section 3.5.1).
+   * - R18
+     - A hard per-picture limit from the 5% band, using the frame bit
+       limit's reserve, lifted every P picture of a low-rate 320x240 CBR
+       stream to QP 51 and forced macroblocks after five.
+     - high
+     - No hard band limit. Picture targets take the trailing window into
+       account, and the CPB rules stay hard (encoder specification,
+       section 9).
+     - Not run with this change. The worst window after a detailed-after-
+       static cut and a detailed-to-detailed cut, on the model and the
+       design, belongs to the rate control change of section 9.
+   * - R19
+     - With the bytes of a flagged macroblock held back from the ring's
+       write pointer, a 256-byte ring read at once could not take the
+       macroblock before its verdict, software saw an empty ring and the
+       encoder hung.
+     - high
+     - The bytes of a flagged macroblock stay in an on-chip buffer until
+       the verdict. The limit under CABAC is capped at 3,200 so the buffer
+       has a fixed size (encoder specification, section 7.5, and
+       interface specification, IPCM_LIMIT).
+     - cabac_ipcm_ring_256 of make test-top-ipcm-group codes ipcmmix_128x96
+       at QP 0 into a 256-byte ring, with flagged macroblocks that turn
+       I_PCM and flagged macroblocks that fit in the IDR and P pictures.
+   * - R20
+     - The entry of the last macroblock of a row was written when S3
+       finished it. An inter macroblock there that turned I_PCM left an
+       inter neighbour for the row below, whose predictor, vector
+       difference and skip vector then differed from the decoder's.
+     - high
+     - The row-end entry is written at the verdict, and that write
+       releases the S1 interlock (encoder specification, section 7.5).
+     - cabac_ipcm_rewind_qp0 of make test-top-ipcm-group needs
+       rewind_last_column_above_inter: a rewound inter coding in the last
+       column of a P picture with inter macroblocks below.
+   * - R21
+     - A saved state without the slice bin count kept the discarded bins,
+       so too many cabac_zero_words followed at QP 0. Left-neighbour fields
+       already updated by the discarded coding gave the I_PCM mb_type bin,
+       or a following mb_skip_flag, the wrong context.
+     - high
+     - The saved state holds everything that coding the macroblock
+       changes, listed in encoder specification section 7.5.
+     - cabac_ipcm_zero_words_qp0 (rewinds in pictures with 6, 198 and 408
+       cabac_zero_words on the model) and cabac_ipcm_rewind_qp0
+       (rewind_after_i4x4, rewind_after_skip) of make test-top-ipcm-group.
+   * - R22
+     - Waiting in S3 for a verdict at the end of each flagged macroblock
+       costs its whole coding, and most flagged macroblocks fit, so about
+       34 flagged macroblocks per 640x360 P picture used up the margin to
+       360 cycles.
+     - medium
+     - The verdict is given as soon as it is certain: normal once the
+       shifts so far plus the bound of the remaining bins are within the
+       limit, I_PCM once the shifts pass it.
+     - Not run with this change. The early verdict is not visible at the
+       ports and is left to the entropy coder's testbench. The cycle
+       figures of CABAC pictures come from make test-top-measure
+       (measure_cabac_entropy_cycles).

@@ -1044,37 +1044,140 @@ as P_Skip. Its reconstruction and QP_Y are the same either way.
 7.5 I_PCM fallback
 ------------------
 
-Every macroblock that is not P_Skip is checked after quantization. Its length
-estimate ``L`` is compared with the IPCM_LIMIT (reset value 3200, which is
-128 bits above the raw macroblock size). When ``L``
-is greater than IPCM_LIMIT the macroblock is coded as I_PCM. Its
-reconstruction is the source macroblock (with edge repetition), its QP_Y is
-``QP_Y,PRED`` and deblocking uses ``qP = 0`` on its side of each edge.
+Every macroblock that is neither P_Skip nor forced by rate control (section
+9.5) is checked after quantization, and is coded as I_PCM when its syntax
+would pass a limit. An I_PCM macroblock has ``QP_Y = QP_Y,PRED`` (section
+2.5), and deblocking treats it as intra with ``qP = 0`` on its side of each
+edge. Later macroblocks see it as the standard defines I_PCM: intra, with no
+vectors and reference index -1 for predictors and the P_Skip vector,
+predicted intra 4x4 mode 2 across its edges, TotalCoeff 16 for every block
+under CAVLC, and under CABAC every coded_block_flag 1, no mb_qp_delta and the
+I_PCM case of each context selection of clause 9.3.3.1.1.
 
-Under CAVLC ``L`` is the exact number of bits of the macroblock's syntax, as
-the entropy coder emits it with the final neighbour contexts: the mb_skip_run
-that precedes it in a P slice (coded even when 0), mb_type, the prediction
-modes, the vector differences, coded_block_pattern, mb_qp_delta when present,
-and every residual block through its last bit, with the clipped levels.
+Under CAVLC the exact number of bits ``L`` of the macroblock's syntax is
+compared with IPCM_LIMIT (reset value 3200, which is 128 bits above the raw
+macroblock size). ``L`` counts the bits as the entropy coder emits them with
+the final neighbour contexts: the mb_skip_run that precedes the macroblock in
+a P slice (coded even when 0), mb_type, the prediction modes, the vector
+differences, coded_block_pattern, mb_qp_delta when present, and every residual
+block through its last bit, with the clipped levels. When ``L`` is greater
+than IPCM_LIMIT the macroblock is coded as I_PCM, and its samples and its
+reconstruction are the source macroblock, with edge repetition.
 
-Under CABAC ``L`` is an upper bound on the bits the arithmetic coder emits
-for the macroblock:
+Under CABAC the limit is ``Lc = min(IPCM_LIMIT, 3200)``. The cap keeps the
+buffer that holds the bytes of an undecided macroblock (below) at a fixed
+size. S3 cannot know the exact length, which depends on the context states,
+so it computes the upper bound
 
-  ``L = 6 * Nctx + Nbypass + Nterm0 + 10 * Nterm1``
+  ``Lb = 6 * Nctx + Nbypass + Nterm0 + 10 * Nterm1``
 
-counting the bins (binarization of clause 9.3.2 with final values) of the
+over the bins (binarization of clause 9.3.2 with final values) of the
 macroblock's mb_skip_flag, of every syntax element of its macroblock_layer
 through the last residual bin, and of the end_of_slice_flag that follows it.
 ``Nctx`` counts context-coded bins, ``Nbypass`` bypass bins, and ``Nterm0``
-and ``Nterm1`` terminate bins of value 0 and 1. The encoder emits exactly one
-bit per renormalization shift, apart from the flush. A bypass bin makes one
-shift. A terminate bin of value 0 makes at most one, because the range drops
-by 2 from at least 256. A terminate bin of value 1 (the end_of_slice_flag of
-the last macroblock) flushes the coder with 7 shifts and 3 more bits. A context-coded bin makes at
-most one shift on its most probable value (the remaining range is at least
-128) and at most six on its least probable value, because the smallest entry
-of rangeTabLPS is 6 and 6 x 2^6 = 384 is the first multiple at or above 256.
-So no macroblock emits more than ``L`` bits, whatever the context states.
+and ``Nterm1`` terminate bins of value 0 and 1. The encoder emits one bit per
+renormalization shift, apart from the flush. A bypass bin makes one shift. A
+terminate bin of value 0 makes at most one, because the range drops by 2 from
+at least 256. A terminate bin of value 1 (the end_of_slice_flag of the last
+macroblock) flushes the coder with 7 shifts and 3 more bits. A context-coded
+bin makes at most one shift on its most probable value (the remaining range
+is at least 128) and at most six on its least probable value, because the
+smallest entry of rangeTabLPS is 6 and 6 x 2^6 = 384 is the first multiple at
+or above 256. So no macroblock makes more than ``Lb`` shifts, whatever the
+context states.
+
+A macroblock with ``Lb`` not greater than ``Lc`` is coded normally and is
+never I_PCM. A macroblock with ``Lb`` greater than ``Lc`` is flagged, and the
+entropy coder decides it exactly:
+
+#. S3 reconstructs the flagged macroblock as usual and writes its unfiltered
+   reconstruction into the syntax buffer entry as its PCM samples (256 luma
+   samples in raster order, then 64 Cb and 64 Cr). Its reconstruction is the
+   same for either verdict, so no sample that a later macroblock reads
+   changes.
+#. The entropy coder saves the state of the following table, codes the
+   macroblock normally and counts ``C``, the renormalization shifts of its
+   bins from its mb_skip_flag (or mb_type in an I slice) through its own
+   end_of_slice_flag. For the last macroblock of the slice ``C`` includes
+   the 7 shifts of the flush but not its 2 further bits, so ``C`` is the
+   macroblock's share of ``bits(k)`` in section 9.2.
+#. When ``C`` is greater than ``Lc`` the coder restores the saved state and
+   codes the macroblock as I_PCM. ``C`` equal to ``Lc`` keeps the normal
+   coding.
+
+The state saved for a flagged macroblock is everything that coding it can
+change, as listed in the following table.
+
+.. list-table:: Entropy state saved for a flagged macroblock
+   :header-rows: 1
+   :widths: 30 70
+
+   * - State
+     - Content
+   * - Arithmetic coder
+     - codILow, codIRange, the count of outstanding bits and the first-bit
+       flag of clause 9.3.4.2
+   * - Context states
+     - pStateIdx and valMPS of every ctxIdx from 0 to 398
+   * - Slice bin count
+     - the bins of the slice so far, which set the number of
+       cabac_zero_words (section 3.5)
+   * - Neighbour fields
+     - the left-neighbour fields and the macroblock's entry of the context
+       row (type, coded_block_pattern, intra chroma prediction mode, coded
+       block flags, absolute vector differences), and whether the previous
+       macroblock carried a non-zero mb_qp_delta
+   * - Bit writer
+     - the partial byte, the bit position and the zero count of emulation
+       prevention
+   * - Bit count
+     - ``bits(k)`` of section 9.2, which rate control reads
+
+The bytes written after the saved state, including those that resolve an
+earlier run of outstanding bits, stay in an on-chip buffer until the
+verdict, so no byte of a discarded coding reaches the bitstream ring and the
+ring's write pointer never waits on them.
+
+The I_PCM coding after a restore consists of the bins and fields of the
+following table, in order.
+
+.. list-table:: I_PCM coding under CABAC
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Element
+     - Coding
+   * - mb_skip_flag (P slice only)
+     - 0, with its usual context
+   * - mb_type, I slice
+     - bin 0 of value 1 (ctxIdx 3 to 5), then the terminate bin 1
+   * - mb_type, P slice
+     - prefix bin 1 (ctxIdx 14), suffix bin 0 of value 1 (ctxIdx 17), then
+       the terminate bin 1
+   * - Flush
+     - the flush of clause 9.3.4.5 that the terminate bin 1 makes
+   * - pcm_alignment_zero_bit
+     - zero bits up to the next byte boundary
+   * - Samples
+     - the 384 PCM samples of S3, 8 bits each
+   * - Engine initialization
+     - clause 9.3.1.2: codILow 0 and codIRange 510, with the context states
+       kept
+   * - end_of_slice_flag
+     - a terminate bin, 1 for the last macroblock of the slice
+
+The verdict is given as soon as it is certain: normal once the shifts so far
+plus ``Lb`` of the bins still to code are within ``Lc``, and I_PCM once the
+shifts so far pass ``Lc``. Either gives the same stream as a verdict at the
+end. Everything that depends on the final type, QP_Y or vectors of a flagged
+macroblock uses the verdict: its deblocking, the decision and transform of the
+next macroblock in S3 (vector predictors, the P_Skip vector, mb_qp_delta and
+the predicted intra 4x4 modes) and its entries in the neighbour line buffer.
+The entry of the last macroblock of a row is written at the verdict, and that
+write releases the S1 interlock of section 1.1. The design may start the next
+macroblock or deblocking early only where the verdict cannot change the
+result, so the stream always equals a sequential coding with the verdict at
+the end.
 
 7.6 Order of operations in S3
 -----------------------------
@@ -1088,7 +1191,9 @@ For each macroblock S3 takes these steps in order:
    inter rounding by the type, and set every level of a forced intra
    macroblock to 0;
 #. derive coded_block_pattern and apply section 7.4;
-#. for a macroblock that is neither P_Skip nor forced, apply section 7.5;
+#. for a macroblock that is neither P_Skip nor forced, apply section 7.5
+   (under CABAC this sets the flag, and the verdict comes from the entropy
+   coder);
 #. set QP_Y by section 2.5 and reconstruct.
 
 8 Deblocking
@@ -1145,7 +1250,9 @@ renormalization shifts of the arithmetic coder (clause 9.3.4.2, one per
 emitted or outstanding bit, bypass bins included) up to and including the
 end_of_slice_flag of macroblock ``k``, plus, for every I_PCM macroblock up to
 ``k``, 3 bits for the end of its flush, its pcm_alignment_zero_bits and its
-3072 sample bits. The cabac_alignment_one_bits are not counted. The
+3072 sample bits. The cabac_alignment_one_bits are not counted. Only the final
+coding of a macroblock counts, and a coding discarded by the I_PCM check of
+section 7.5 adds nothing. The
 macroblock QP rule of section 9.5 uses ``S(n) = bits(n - D)`` for ``n >= D``
 and ``S(n) = 0`` otherwise.
 

@@ -229,8 +229,9 @@ Offset Name               Access Reset        Fields
 0x058  RC_CPB_SIZE        RW     0x00000000   staged. CPB size in bits
 0x05C  SKIP_THRESHOLD     RW     0x00800200   staged. [15:0] LUMA, [31:16] CHROMA (SAD)
 0x060  EXIT_THRESHOLD     RW     0x00000000   staged. [15:0] integer search early exit
-0x064  IPCM_LIMIT         RW     0x00000C80   staged. [15:0] macroblock bit limit (3200),
-                                              against the CAVLC length or the CABAC bound
+0x064  IPCM_LIMIT         RW     0x00000C80   staged. [15:0] macroblock bit limit (3200).
+                                              Under CABAC the limit that applies is
+                                              min(IPCM_LIMIT, 3200)
 0x080  SRC_LUMA           RW     0x00000000   staged. source luma plane address
 0x084  SRC_CHROMA         RW     0x00000000   staged. source chroma plane address
 0x088  SRC_STRIDE         RW     0x00000000   staged. [15:0] source stride in bytes

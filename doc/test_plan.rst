@@ -329,6 +329,8 @@ pan_320x240          NumPy camera, seed 19                      60     (1.35, -0
 checker_96x64        NumPy macroblock checkerboard              3      chroma inverted per frame
 pcmpatch_128x96      NumPy texture and noise macroblocks,       3      (1.5, 0) per frame
                      seed 19
+ipcmmix_128x96       NumPy macroblock kinds, seed 89            3      see section 3.5.1
+ipcmtile_128x64      NumPy macroblock kinds, seed 97            3      see section 3.5.1
 ==================== ========================================== ====== ==========================
 
 Each frame of edges_352x288 is the previous frame moved by a whole-sample
@@ -567,10 +569,12 @@ cabac_qp0_escape             checker_96x64 at QP 0 with IPCM_LIMIT 65535, an IDR
                              bins (levels of 1,038 and more)
 cabac_qp51_escape            checker_96x64 at QP 51, an IDR and a P picture each with a suffix
                              of at least 9 bins (levels of 30 and more)
-cabac_ipcm_mid_slice         pcmpatch_128x96 at QP 26 and 28, an IDR and a P picture each with
-                             an I_PCM macroblock ahead of the last one of the slice
+cabac_ipcm_mid_slice         pcmpatch_128x96 at QP 26 and 28 with IPCM_LIMIT 2000, an IDR and a
+                             P picture each with an I_PCM macroblock ahead of the last one of
+                             the slice
 cabac_ipcm_bound_qp0         pcmpatch_128x96 at QP 0, macroblock 0 within IPCM_LIMIT by its
-                             CAVLC length and over it by its CABAC bound, and coded as I_PCM
+                             CAVLC length and over it by its CABAC bound, so flagged, and coded
+                             as I_PCM exactly when its shifts pass the limit
 cabac_ring_wrap_small        pan_302x170 into a 2,048-byte ring, which must wrap
 cabac_ring_full_late_read    pan_302x170 into a 1,024-byte ring drained 5,000 cycles after
                              STATUS.RING_STALLED is seen
@@ -579,8 +583,8 @@ cabac_ring_full_late_read    pan_302x170 into a 1,024-byte ring drained 5,000 cy
 Two short cases are in the group ``encode`` and so run at the default and at
 the 64-bit bus build of ``make test-top-encode``: cabac_encode_crop_302x170
 (pan_302x170, an IDR and a P picture, cropped) and cabac_encode_ipcm_128x96
-(pcmpatch_128x96, an IDR and a P picture, each with an I_PCM macroblock in
-mid-slice).
+(pcmpatch_128x96 with IPCM_LIMIT 2000, an IDR and a P picture, each with an
+I_PCM macroblock in mid-slice).
 
 Two sequences are written for these cases by ``pav_synth.py``. The sequence
 checker_96x64 is a checkerboard of black and white macroblocks whose Cb and
@@ -590,17 +594,111 @@ prediction of chroma is then the opposite colour, which gives the largest
 chroma DC levels that the QP allows. The sequence pcmpatch_128x96 is a
 low-contrast texture that moves by 1.5 samples per frame, with uniform noise
 in every fifth macroblock (where 3 x column + row + frame is 2 modulo 5).
-Under CABAC at QP 26 the noise macroblocks exceed IPCM_LIMIT, while their
-neighbours stay well below it.
+Under CABAC at QP 26 the CABAC bound of every noise macroblock passes the
+limit of 3,200, while their neighbours stay well below it. Their exact
+lengths are between 2,000 and 3,200 bits, so the two I_PCM cases lower
+IPCM_LIMIT to 2,000 for them to turn I_PCM.
 
 The condition of cabac_ipcm_bound_qp0 is measured on the model. Macroblock 0
 of the IDR picture has no neighbour, so its inputs do not depend on the
 entropy mode, and the harness codes the first picture a second time with
 ENTROPY_MODE 0 to read its CAVLC length. With the sequence as written, that
 macroblock has a CAVLC length of 1,588 bits and a CABAC bound of 10,361 bits
-against the limit of 3,200, as ``make test-top-cases-model`` prints. The
+against the limit of 3,200, and under CABAC it is flagged and makes 1,449
+shifts, so it keeps its normal coding, as ``make test-top-cases-model``
+prints. The
 suffix conditions are counted by the parser on the stream, which must equal
 the model's.
+
+3.5.1 Exact I_PCM check
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases of the group ``ipcm`` (``make test-top-ipcm-group``, part of
+``make test-top-streams``) code under CABAC with flagged macroblocks that
+turn I_PCM and flagged macroblocks that fit (encoder specification, section
+7.5). They are checked as in section 3.1: the stream equals the model's,
+whose rewinds are sequential, and ffmpeg decodes it to the design's
+reconstruction. Under CABAC the PCM samples are the reconstruction of a
+quantized coding whose QP the stream does not carry, so the source bound
+check of section 3.1 leaves out I_PCM macroblocks of CABAC pictures.
+
+The sequences are written by ``pav_synth.py`` from a layout that gives each
+macroblock one of the kinds of the following table.
+
+==== ==================================================================
+Kind Content
+==== ==================================================================
+f    flat grey, static
+t    static texture
+p    texture that moves by (2, 1) samples per frame
+m    uniform noise that moves by (-3, 2) samples per frame, with fresh
+     Gaussian noise of standard deviation 3 added
+n    fresh uniform noise in every frame
+g    flat grey with fresh Gaussian noise of standard deviation 24
+r    one plane over the picture whose slope changes in every frame, with
+     fresh Gaussian noise of standard deviation 6
+z    a fixed 4x4 tile added once more in every frame, so every 4x4 block
+     has the same residual
+==== ==================================================================
+
+ipcmmix_128x96 has the rows ``rrrtntgt``, ``rrrnntft``, ``rrrmfmmm``,
+``fffmpmmm``, ``ttffffpp`` and ``tnttfftt``. At QP 0 the kinds m, n and g
+are rewound, from inter codings in the P pictures and from intra 4x4 and
+intra 16x16 codings in the IDR picture. Some plane macroblocks are intra
+16x16 with 1,900 to 3,200 shifts, in the IDR and in the P pictures. The m
+block reaches the last column with p macroblocks below it.
+ipcmtile_128x64 is z everywhere but one n and one m macroblock, and its
+many cheap bins make CABAC add cabac_zero_words at QP 0.
+
+The cases are listed in the following table.
+
+========================== ==================================================================
+Case                       Stimulus and condition
+========================== ==================================================================
+cabac_ipcm_rewind_qp0      ipcmmix_128x96 at QP 0. Every cover point of the table below but
+                           rewind_p_i16x16 and rewind_zero_words
+cabac_ipcm_limit_1900      ipcmmix_128x96 at QP 0 with IPCM_LIMIT 1900, at least 20 rewinds
+                           in every picture, rewind_idr_i16x16 and rewind_p_i16x16
+cabac_ipcm_ring_256        as cabac_ipcm_rewind_qp0 into a 256-byte ring, the smallest
+                           legal size, read at once. rewind_idr_i4x4, rewind_p_inter,
+                           fits_idr and fits_p
+cabac_ipcm_zero_words_qp0  ipcmtile_128x64 at QP 0, rewind_zero_words and rewind_p_inter
+cabac_ipcm_cbr             ipcmmix_128x96 in CBR at 1,800,000 bit/s with a CPB of 3,600,000
+                           bits and QP 0 to 6, the CPB checks of section 3.7,
+                           rewind_idr_i4x4 and rewind_p_inter
+========================== ==================================================================
+
+The harness takes the cover points from its own parse of the design's
+stream, where under CABAC every I_PCM macroblock is a rewind, and the type
+before the rewind from the model's record of the same macroblock. A case
+that misses a point it names fails, and ``make test-top-cases-model`` fails
+when a point is named by no case. The cover points are listed in the
+following table.
+
+=============================== ==============================================================
+Cover point                     Hit by
+=============================== ==============================================================
+rewind_idr_i16x16               a rewind of an intra 16x16 coding in an IDR picture
+rewind_idr_i4x4                 a rewind of an intra 4x4 coding in an IDR picture
+rewind_p_inter                  a rewind of an inter coding (any partition) in a P picture
+rewind_p_i16x16                 a rewind of an intra 16x16 coding in a P picture
+rewind_p_i4x4                   a rewind of an intra 4x4 coding in a P picture
+fits_idr, fits_p                a flagged macroblock that keeps its coding, in an IDR and a P
+                                picture
+rewind_after_i4x4               a rewind whose left neighbour is I_NxN
+rewind_after_skip               a rewind whose left neighbour is P_Skip
+rewind_inter_then_skip          a rewound inter coding with a P_Skip macroblock to its right
+rewind_inter_then_inter         a rewound inter coding with an inter macroblock to its right
+rewind_i4x4_then_i4x4           a rewound intra 4x4 coding with an I_NxN macroblock to its
+                                right or below
+rewind_last_column_above_inter  a rewound inter coding in the last column of a P picture with
+                                an inter or P_Skip macroblock below
+rewind_zero_words               a picture with rewinds and cabac_zero_words
+=============================== ==============================================================
+
+An early normal verdict is not visible at the ports, because it changes only
+when the next macroblock starts and never the stream, so it has no top-level
+cover point. It is left to the testbench of the entropy coder.
 
 3.6 Measurements
 ----------------
