@@ -83,6 +83,9 @@ module pav_ec_cabac_bin_tb;
   logic                                 read_sel;
   logic       [SYNTAX_WORD_INDEX_W-1:0] read_word;
   levels_t                              read_data;
+  logic                                 verdict_valid;
+  logic                                 verdict_pcm;
+  logic       [         MB_INDEX_W-1:0] trial_index;
   logic                                 bin_valid;
   logic                                 bin_ready;
   bin_t                                 bin;
@@ -128,11 +131,18 @@ module pav_ec_cabac_bin_tb;
       .read_sel    (read_sel),
       .read_word   (read_word),
       .read_data   (read_data),
+      .verdict_valid(verdict_valid),
+      .verdict_pcm (verdict_pcm),
+      .trial_index (trial_index),
       .bin_valid   (bin_valid),
       .bin_ready   (bin_ready),
       .bin         (bin),
       .busy        (busy)
   );
+
+  // No macroblock is flagged for the I_PCM check here
+  assign verdict_valid = 1'b0;
+  assign verdict_pcm   = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Bin comparison

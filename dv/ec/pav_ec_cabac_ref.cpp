@@ -30,6 +30,10 @@ struct Reference {
 
 Reference reference;
 
+// Copy taken ahead of a trial, so the model codes the trial bins and returns
+std::unique_ptr<CabacEncoder> saved_encoder;
+BitWriter                     saved_bits;
+
 
 }  // namespace
 
@@ -97,6 +101,16 @@ int cabac_ref_outstanding() { return reference.encoder->outstanding(); }
 // Written bits, and renormalization shifts with one per bypass bin
 int cabac_ref_bit_count() { return int(reference.bits.bit_count()); }
 int cabac_ref_shifts() { return int(reference.encoder->shifts()); }
+
+void cabac_ref_save() {
+  saved_encoder = std::make_unique<CabacEncoder>(*reference.encoder);
+  saved_bits    = reference.bits;
+}
+
+void cabac_ref_restore() {
+  reference.encoder = std::make_unique<CabacEncoder>(*saved_encoder);
+  reference.bits    = saved_bits;
+}
 
 int cabac_ref_bit(int index) {
   if (index < 0 || size_t(index) >= reference.bits.bit_count()) return -1;

@@ -35,6 +35,8 @@ module pav_ec_cabac_tb;
   import "DPI-C" function int cabac_ref_bit_count();
   import "DPI-C" function int cabac_ref_shifts();
   import "DPI-C" function int cabac_ref_bit(int index);
+  import "DPI-C" function void cabac_ref_save();
+  import "DPI-C" function void cabac_ref_restore();
 
   logic                           clk;
   logic                           rst_n;
@@ -49,7 +51,11 @@ module pav_ec_cabac_tb;
   logic                           out_valid;
   logic                           out_ready;
   element_t                       out_element;
+  logic     [    PCM_COUNT_W-1:0] limit;
+  logic                           verdict_valid;
+  logic                           verdict_pcm;
   logic                           busy;
+  logic                           trial;
 
   int                             cycle;
   int                             errors;
@@ -69,20 +75,23 @@ module pav_ec_cabac_tb;
   end
 
   pav_ec_cabac u_dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .init_start (init_start),
-      .slice_qp   (slice_qp),
-      .init_type  (init_type),
-      .init_done  (init_done),
-      .bin_valid  (bin_valid),
-      .bin_ready  (bin_ready),
-      .bin        (bin),
-      .out_valid  (out_valid),
-      .out_ready  (out_ready),
-      .out_element(out_element),
-      .busy       (busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .init_start   (init_start),
+      .slice_qp     (slice_qp),
+      .init_type    (init_type),
+      .init_done    (init_done),
+      .bin_valid    (bin_valid),
+      .bin_ready    (bin_ready),
+      .bin          (bin),
+      .out_valid    (out_valid),
+      .out_ready    (out_ready),
+      .out_element  (out_element),
+      .limit        (limit),
+      .verdict_valid(verdict_valid),
+      .verdict_pcm  (verdict_pcm),
+      .busy         (busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -184,6 +193,7 @@ module pav_ec_cabac_tb;
     bin.value     = value;
     bin.ctx_index = CTX_INDEX_W'(ctx);
     bin.element   = element;
+    bin.trial     = trial;
     while (!bin_ready) begin
       @(negedge clk);
     end
@@ -316,8 +326,10 @@ module pav_ec_cabac_tb;
         send(BIN_TERMINATE, 1'b0, int'(CTX_TERMINATE), no_element());
       end else if (choice < 97) begin
         send(BIN_ELEMENT, 1'b0, 0, make_element(ELEM_MB_END, VALUE_W'($urandom_range(1)), '0));
-      end else if (choice < 99) begin
+      end else if (choice < 98) begin
         pcm_samples();
+      end else if (choice < 99) begin
+        trial_group(type_index);
       end else if (allow_clear) begin
         // Frame abort in mid-slice, then a fresh reference
         @(negedge clk);
@@ -338,6 +350,153 @@ module pav_ec_cabac_tb;
     send(BIN_ELEMENT, 1'b0, 0, make_element(ELEM_MB_END, '0, '0));
     send(BIN_ELEMENT, 1'b0, 0, make_element(ELEM_ALIGN, '0, '0));
     wait_drained();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Trials of flagged macroblocks
+  // ---------------------------------------------------------------------------
+
+  // A group of bins is sent as a trial with a random limit, then again as
+  // coded. The verdict must be the model's, taken after each bin by the rules
+  // of the I_PCM check, and the coded bins must come out as if no trial had
+  // been sent. Once the verdict is seen the rest of the trial is not sent, as
+  // the binarizer does.
+  localparam int TRIAL_BINS_MAX = 600;
+
+  int trial_verdicts;
+  bit trial_verdict_seen;
+  bit trial_verdict_pcm;
+  int trials;
+  int trials_pcm;
+  int trials_early;
+  int trials_at_end;
+
+  always @(posedge clk) begin
+    if (rst_n && verdict_valid) begin
+      trial_verdicts++;
+      trial_verdict_seen <= 1'b1;
+      trial_verdict_pcm  <= verdict_pcm;
+    end
+  end
+
+  task automatic trial_group(input int type_index);
+    int kinds[$];
+    int values[$];
+    int contexts[$];
+    int bound;
+    int reach;
+    int shift_base;
+    int expected_at;
+    bit expected_pcm;
+    int count;
+    int wait_cycles;
+    int verdicts_before;
+    count = $urandom_range(1, TRIAL_BINS_MAX);
+    bound = 0;
+    for (int index = 0; index < count; index++) begin
+      int choice;
+      choice = $urandom_range(99);
+      if (choice < 70) begin
+        kinds.push_back(int'(BIN_DECISION));
+        values.push_back($urandom_range(1));
+        contexts.push_back(random_context(type_index));
+        bound += 6;
+      end else if (choice < 97) begin
+        kinds.push_back(int'(BIN_BYPASS));
+        values.push_back($urandom_range(1));
+        contexts.push_back(0);
+        bound += 1;
+      end else begin
+        kinds.push_back(int'(BIN_TERMINATE));
+        values.push_back(0);
+        contexts.push_back(int'(CTX_TERMINATE));
+        bound += 1;
+      end
+    end
+
+    // Expected verdict: the first bin after which it is certain, else the end
+    limit = PCM_COUNT_W'($urandom_range(bound));
+    cabac_ref_save();
+    shift_base   = cabac_ref_shifts();
+    reach        = bound;
+    expected_at  = count;
+    expected_pcm = 1'b0;
+    if (reach <= int'(limit)) begin
+      expected_at = 0;
+    end else begin
+      for (int index = 0; index < count; index++) begin
+        cabac_ref_bin(kinds[index], values[index], contexts[index]);
+        reach -= (kinds[index] == int'(BIN_DECISION)) ? 6 : 1;
+        if (cabac_ref_shifts() - shift_base > int'(limit)) begin
+          expected_pcm = 1'b1;
+          expected_at  = index + 1;
+          break;
+        end
+        if (cabac_ref_shifts() - shift_base + reach <= int'(limit)) begin
+          expected_at = index + 1;
+          break;
+        end
+      end
+    end
+    cabac_ref_restore();
+
+    // Trial
+    verdicts_before    = trial_verdicts;
+    trial_verdict_seen = 1'b0;
+    trial              = 1'b1;
+    send(BIN_TRIAL, 1'b0, 0, make_element(ELEM_BITS, VALUE_W'(bound), '0));
+    for (int index = 0; index < count && !trial_verdict_seen; index++) begin
+      send_trial(bin_kind_e'(kinds[index]), 1'(values[index]), contexts[index]);
+    end
+    if (!trial_verdict_seen) begin
+      send_trial(BIN_ELEMENT, 1'b0, 0);
+    end
+    trial = 1'b0;
+    wait_cycles = 0;
+    while (!trial_verdict_seen && (wait_cycles < 100)) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    if (!trial_verdict_seen) begin
+      report($sformatf("trial of %0d bins, limit %0d: no verdict", count, limit));
+    end else if (trial_verdict_pcm != expected_pcm) begin
+      report($sformatf(
+             "trial of %0d bins, bound %0d, limit %0d: verdict %0d, model %0d",
+             count,
+             bound,
+             limit,
+             trial_verdict_pcm,
+             expected_pcm
+             ));
+    end
+    repeat (4) @(negedge clk);
+    if (trial_verdicts != verdicts_before + 1) begin
+      report($sformatf("%0d verdicts for one trial", trial_verdicts - verdicts_before));
+    end
+    trials++;
+    trials_pcm += int'(expected_pcm);
+    trials_early += int'(!expected_pcm && (expected_at < count));
+    trials_at_end += int'(!expected_pcm && (expected_at == count));
+
+    // The same bins coded from the state before the trial
+    for (int index = 0; index < count; index++) begin
+      send(bin_kind_e'(kinds[index]), 1'(values[index]), contexts[index], no_element());
+    end
+  endtask
+
+  // A trial bin goes to the design only
+  task automatic send_trial(input bin_kind_e kind, input logic value, input int ctx);
+    bin_valid     = 1'b1;
+    bin.kind      = kind;
+    bin.value     = value;
+    bin.ctx_index = CTX_INDEX_W'(ctx);
+    bin.element   = (kind == BIN_ELEMENT) ? make_element(ELEM_MB_END, '0, '0) : no_element();
+    bin.trial     = 1'b1;
+    while (!bin_ready) begin
+      @(negedge clk);
+    end
+    @(negedge clk);
+    bin_valid = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -368,6 +527,7 @@ module pav_ec_cabac_tb;
       int choice;
       choice = $urandom_range(99);
       bin.element = no_element();
+      bin.trial = 1'b0;
       if (choice < 40) begin
         bin.kind      = BIN_DECISION;
         bin.ctx_index = CTX_INDEX_W'(random_context(1));
@@ -414,6 +574,8 @@ module pav_ec_cabac_tb;
     init_type          = '0;
     bin_valid          = 1'b0;
     bin                = '0;
+    trial              = 1'b0;
+    limit              = PCM_LIMIT_CAP;
     stall_percent      = 0;
     source_gap_percent = 0;
     if (cabac_ref_open() != 0) begin
@@ -441,6 +603,11 @@ module pav_ec_cabac_tb;
     end
     if (long_runs == 0) begin
       report("no outstanding run over 64 bits was reached");
+    end
+    $display("  %0d trials: %0d I_PCM, %0d normal before the end, %0d normal at the end", trials,
+             trials_pcm, trials_early, trials_at_end);
+    if ((trials_pcm == 0) || (trials_early == 0) || (trials_at_end == 0)) begin
+      report("a kind of verdict was not reached");
     end
     if (errors == 0) begin
       $display("PASS ec_cabac");

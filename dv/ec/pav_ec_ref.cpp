@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <memory>
 #include <random>
 #include <vector>
 
@@ -48,7 +49,18 @@ struct Mb {
   int      rem[16]     = {};
   int32_t  words[kWords][16] = {};
   uint32_t coded       = 0;
+  // CABAC I_PCM check: flag, bound of the bins, samples for a rewind, verdict
+  bool     check       = false;
+  int      bound       = 0;
+  int32_t  pcm[24][16] = {};
+  bool     rewound     = false;
+  int      count       = 0;  // shifts of the macroblock as coded without a rewind
 };
+
+// Flagged macroblocks of the next frame: none, by chance among those whose
+// bound passes the limit, or one with the limit at its count or one below
+enum CheckMode { kCheckNone = 0, kCheckChance, kCheckAtLimit, kCheckOver };
+constexpr int kLimitCap = 3200;
 
 struct Config {
   int width, height, frame_type, frame_num, idr_pic_id, qp, send_ps, deblock_idc;
@@ -66,6 +78,9 @@ struct State {
   int64_t              cabac_bins = 0;
   int64_t              header_bits = 0;  // Hd of the encoder specification, section 9.5
   std::mt19937         rng;
+  int                  check_mode    = kCheckNone;
+  int                  check_percent = 0;
+  int                  check_limit   = kLimitCap;  // IPCM_LIMIT of the frame
 };
 
 State g;
@@ -256,19 +271,21 @@ void write_slice_cabac(pav_model::BitWriter &bw, int64_t &bins) {
   const bool    p_slice = (c.frame_type == 2);
 
   while (!bw.byte_aligned()) bw.u(1, 1);
-  pav_model::CabacEncoder coder(pav_model::standard_cabac_tables());
-  coder.init_contexts(c.qp, p_slice ? 1 : 0);
-  coder.start(bw);
+  auto coder = std::make_unique<pav_model::CabacEncoder>(pav_model::standard_cabac_tables());
+  coder->init_contexts(c.qp, p_slice ? 1 : 0);
+  coder->start(bw);
+  const int limit = std::min(g.check_limit, kLimitCap);
 
   std::vector<CabacNeighbour> states(g.mbs.size());
   bool                        previous_delta = false;
   int64_t                     pcm_bits       = 0;
   g.mb_bits.assign(g.mbs.size(), 0);
   for (size_t n = 0; n < g.mbs.size(); n++) {
-    const Mb  &mb   = g.mbs[n];
+    Mb        &mb   = g.mbs[n];
     const int  mb_x = int(n) % g.width_mbs;
     const int  mb_y = int(n) / g.width_mbs;
     const bool i16  = (mb.type == kI16x16);
+    mb.rewound      = false;
 
     CabacMacroblock syntax = {};
     syntax.type            = kTypes[mb.type];
@@ -307,27 +324,57 @@ void write_slice_cabac(pav_model::BitWriter &bw, int64_t &bins) {
     const CabacNeighbour none;
     const CabacNeighbour &left = mb_x > 0 ? states[n - 1] : none;
     const CabacNeighbour &top  = mb_y > 0 ? states[n - size_t(g.width_mbs)] : none;
-    const std::vector<pav_model::CabacBin> mb_bins =
+    std::vector<pav_model::CabacBin> mb_bins =
         pav_model::cabac_macroblock_bins(syntax, left, top, previous_delta);
-    for (size_t k = 0; k < mb_bins.size(); k++) {
-      coder.encode(mb_bins[k]);
-      const bool pcm_end = mb_bins[k].kind == pav_model::BinKind::TERMINATE &&
-                           mb_bins[k].value != 0 && k + 1 != mb_bins.size();
-      if (!pcm_end) continue;
-      const size_t start = bw.bit_count();
-      while (!bw.byte_aligned()) bw.u(1, 0);
-      for (int sample = 0; sample < 384; sample++)
-        bw.u(8, uint32_t(mb.words[sample / 16][sample % 16]));
-      pcm_bits += 3 + int64_t(bw.bit_count() - start);
-      coder.start(bw);
+    mb.bound = 0;
+    for (const pav_model::CabacBin &bin : mb_bins) {
+      if (bin.kind == pav_model::BinKind::DECISION) mb.bound += 6;
+      else if (bin.kind == pav_model::BinKind::BYPASS) mb.bound += 1;
+      else mb.bound += bin.value ? 10 : 1;
+    }
+    if (g.check_mode == kCheckChance)
+      mb.check = mb.type != kSkip && mb.type != kIPcm && mb.bound > limit && chance(g.check_percent);
+
+    // A flagged macroblock is coded from a copy of the coder and the bits
+    const auto                 saved_coder = std::make_unique<pav_model::CabacEncoder>(*coder);
+    const pav_model::BitWriter saved_bits  = bw;
+    const int64_t              shift_base  = coder->shifts();
+    bool                       pcm_words   = (mb.type == kIPcm);
+    for (int pass = 0; pass < 2; pass++) {
+      for (size_t k = 0; k < mb_bins.size(); k++) {
+        coder->encode(mb_bins[k]);
+        const bool pcm_end = mb_bins[k].kind == pav_model::BinKind::TERMINATE &&
+                             mb_bins[k].value != 0 && k + 1 != mb_bins.size();
+        if (!pcm_end) continue;
+        const size_t start = bw.bit_count();
+        while (!bw.byte_aligned()) bw.u(1, 0);
+        for (int sample = 0; sample < 384; sample++)
+          bw.u(8, uint32_t(mb.rewound ? mb.pcm[sample / 16][sample % 16]
+                                      : mb.words[sample / 16][sample % 16]));
+        pcm_bits += 3 + int64_t(bw.bit_count() - start);
+        coder->start(bw);
+      }
+      if (pass == 0) mb.count = int(coder->shifts() - shift_base);
+      if (pass == 1 || !mb.check || mb.count <= limit) break;
+
+      // Rewind and code the macroblock as I_PCM
+      coder             = std::make_unique<pav_model::CabacEncoder>(*saved_coder);
+      bw                = saved_bits;
+      mb.rewound        = true;
+      pcm_words         = true;
+      syntax            = {};
+      syntax.type       = MbType::I_PCM;
+      syntax.p_slice    = p_slice;
+      syntax.end_of_slice = (n + 1 == g.mbs.size());
+      mb_bins           = pav_model::cabac_macroblock_bins(syntax, left, top, previous_delta);
     }
     states[n]      = pav_model::cabac_neighbour(syntax);
-    previous_delta = (i16 || mb.cbp_luma != 0 || mb.cbp_chroma != 0) &&
-                     mb.type != kIPcm && mb.type != kSkip && mb.qp_delta != 0;
-    g.mb_bits[n]   = int(coder.shifts() + pcm_bits);
+    previous_delta = (i16 || mb.cbp_luma != 0 || mb.cbp_chroma != 0) && !pcm_words &&
+                     mb.type != kSkip && mb.qp_delta != 0;
+    g.mb_bits[n]   = int(coder->shifts() + pcm_bits);
   }
   while (!bw.byte_aligned()) bw.u(1, 0);
-  bins = coder.bins();
+  bins = coder->bins();
 }
 
 void write_slice(pav_model::BitWriter &bw) {
@@ -567,6 +614,14 @@ void build_expected() {
 // -----------------------------------------------------------------------------
 extern "C" {
 
+// I_PCM check of the next CABAC frame: mode of CheckMode, percent of the
+// macroblocks whose bound passes the limit that are flagged, IPCM_LIMIT
+void ec_check_config(int mode, int percent, int limit) {
+  g.check_mode    = mode;
+  g.check_percent = percent;
+  g.check_limit   = limit;
+}
+
 int ec_gen_frame(int seed, int width, int height, int frame_type, int frame_num, int idr_pic_id,
                  int qp, int send_ps, int deblock_idc, int alpha, int beta, int cqp_offset,
                  int style, int entropy) {
@@ -578,10 +633,55 @@ int ec_gen_frame(int seed, int width, int height, int frame_type, int frame_num,
   g.mbs.clear();
   for (int n = 0; n < g.width_mbs * g.height_mbs; n++) {
     g.mbs.push_back(random_mb(frame_type == 2, style));
+    Mb &mb = g.mbs.back();
+    for (int w = 0; w < 24; w++)
+      for (int k = 0; k < 16; k++) mb.pcm[w][k] = rand_int(0, 255);
+  }
+  if (entropy == 0) g.check_mode = kCheckNone;
+  if (g.check_mode == kCheckNone) g.check_limit = kLimitCap;
+
+  // One flagged macroblock with the limit at its count, or one below it: the
+  // counts come from a first coding without flags
+  if (g.check_mode == kCheckAtLimit || g.check_mode == kCheckOver) {
+    const int mode  = g.check_mode;
+    g.check_mode    = kCheckNone;
+    g.check_limit   = kLimitCap;
+    build_expected();
+    std::vector<size_t> candidates;
+    for (size_t n = 0; n < g.mbs.size(); n++) {
+      const Mb &mb = g.mbs[n];
+      if (mb.type != kSkip && mb.type != kIPcm && mb.count > 1 && mb.count < kLimitCap &&
+          mb.bound > mb.count)
+        candidates.push_back(n);
+    }
+    if (!candidates.empty()) {
+      Mb &target    = g.mbs[candidates[size_t(rand_int(0, int(candidates.size()) - 1))]];
+      target.check  = true;
+      g.check_limit = mode == kCheckAtLimit ? target.count : target.count - 1;
+    }
   }
   build_expected();
+  g.check_mode = kCheckNone;
   return int(g.mbs.size());
 }
+
+// IPCM_LIMIT for the frame just generated
+int ec_check_limit() { return g.check_limit; }
+
+// 0 flagged, 1 bound, 2 rewound to I_PCM, 3 count as coded without a rewind
+int ec_mb_check(int mb, int field) {
+  const Mb &m = g.mbs.at(size_t(mb));
+  switch (field) {
+    case 0: return m.check;
+    case 1: return m.bound;
+    case 2: return m.rewound;
+    case 3: return m.count;
+    default: break;
+  }
+  std::abort();
+}
+
+int ec_mb_pcm(int mb, int word, int pos) { return g.mbs.at(size_t(mb)).pcm[word][pos]; }
 
 // Access unit size before filler data
 int ec_au_size() { return int(g.expected.size()); }

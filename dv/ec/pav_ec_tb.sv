@@ -59,6 +59,29 @@ module pav_ec_tb;
     int word,
     int pos
   );
+  import "DPI-C" function void ec_check_config(
+    int mode,
+    int percent,
+    int limit
+  );
+  import "DPI-C" function int ec_check_limit();
+  import "DPI-C" function int ec_mb_check(
+    int mb,
+    int field
+  );
+  import "DPI-C" function int ec_mb_pcm(
+    int mb,
+    int word,
+    int pos
+  );
+
+  // I_PCM check modes of the reference
+  localparam int CHECK_NONE = 0;
+  localparam int CHECK_CHANCE = 1;
+  localparam int CHECK_AT_LIMIT = 2;
+  localparam int CHECK_OVER = 3;
+  localparam int PCM_WORDS = 24;
+  localparam int BOUND_MAX = 65535;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
@@ -84,6 +107,7 @@ module pav_ec_tb;
 
   pav_frame_if frame_if ();
   pav_syntax_if syntax_if ();
+  pav_verdict_if verdict_if ();
   pav_rc_if rc_if ();
   pav_ring_if ring_if ();
   pav_axi_wr_if #(.DATA_W(AXI_DATA_WIDTH)) axi_if ();
@@ -100,6 +124,7 @@ module pav_ec_tb;
       .frame (frame_if.unit),
       .stage (stage_if.unit),
       .syntax(syntax_if.ec),
+      .verdict(verdict_if.ec),
       .wr    (axi_if.client),
       .ring  (ring_if.writer),
       .rc    (rc_if.ec)
@@ -593,6 +618,60 @@ module pav_ec_tb;
   int stream_offset;
   int frames_done;
 
+  // ---------------------------------------------------------------------------
+  // Verdicts of the I_PCM check
+  // ---------------------------------------------------------------------------
+
+  int flagged_written;
+  int verdicts_seen;
+  int verdicts_pcm;
+  int verdicts_normal;
+  int verdicts_early;
+  int verdicts_total;
+  int verdicts_pcm_frame;
+  int at_limit_fits;
+  int over_limit_rewound;
+  int zero_words_before;
+  int last_flagged;
+  int rewound_after_i4;
+  int rewound_after_skip;
+  int stall_while_pending;
+  int abort_while_pending;
+  int reset_while_pending;
+
+  always @(negedge clk) begin
+    if (rst_n && verdict_if.valid) begin
+      if (ec_mb_check(int'(verdict_if.index), 0) == 0) begin
+        error($sformatf("verdict for macroblock %0d, which is not flagged", verdict_if.index));
+      end else if (int'(verdict_if.pcm) != ec_mb_check(int'(verdict_if.index), 2)) begin
+        error($sformatf("macroblock %0d: verdict I_PCM %0d, model %0d (count %0d, limit %0d)",
+                        verdict_if.index, verdict_if.pcm, ec_mb_check(int'(verdict_if.index), 2),
+                        ec_mb_check(int'(verdict_if.index), 3), ec_check_limit()));
+      end
+      if (!verdict_if.pending) error("verdict without a pending flagged macroblock");
+      verdicts_seen++;
+      verdicts_total++;
+      if (verdict_if.pcm) verdicts_pcm_frame++;
+      if (!verdict_if.pcm && ec_mb_check(int'(verdict_if.index), 3) == ec_check_limit())
+        at_limit_fits++;
+      if (verdict_if.pcm && ec_mb_check(int'(verdict_if.index), 3) == ec_check_limit() + 1)
+        over_limit_rewound++;
+      if (verdict_if.pcm) verdicts_pcm++;
+      else verdicts_normal++;
+      if (int'(verdict_if.index) == ec_total - 1) last_flagged++;
+      if (verdict_if.pcm && (int'(verdict_if.index) % ec_width_mbs != 0)) begin
+        if (ec_mb_field(int'(verdict_if.index) - 1, 0) == 6) rewound_after_i4++;
+        if (ec_mb_field(int'(verdict_if.index) - 1, 0) == 0) rewound_after_skip++;
+      end
+      if (!verdict_if.pcm && !u_dut.u_coder.u_arith.trial_end) verdicts_early++;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && ring_if.stalled && verdict_if.pending) stall_while_pending++;
+    if (rst_n && frame_if.abort && verdict_if.pending) abort_while_pending++;
+  end
+
   task automatic write_mb(input int index, input int width_mbs, input int total);
     mb_syntax_t record;
     logic [SYNTAX_WORDS-1:0] coded;
@@ -609,6 +688,20 @@ module pav_ec_tb;
         syntax_if.coef_valid = 1'b1;
         syntax_if.coef_slot  = SYNTAX_SLOT_W'(s3_slot);
         syntax_if.coef_word  = SYNTAX_WORD_INDEX_W'(word);
+        syntax_if.coef_data  = data;
+        @(negedge clk);
+      end
+    end
+    // A flagged macroblock carries the samples of a rewind
+    if (ec_mb_check(index, 0) != 0) begin
+      for (int word = 0; word < PCM_WORDS; word++) begin
+        logic [SYNTAX_WORD_W-1:0] data;
+        for (int pos = 0; pos < BLOCKS_4X4; pos++) begin
+          data[LEVEL_W*pos+:LEVEL_W] = LEVEL_W'(ec_mb_pcm(index, word, pos));
+        end
+        syntax_if.coef_valid = 1'b1;
+        syntax_if.coef_slot  = SYNTAX_SLOT_W'(s3_slot);
+        syntax_if.coef_word  = SYNTAX_WORD_INDEX_W'(SYN_PCM0 + word);
         syntax_if.coef_data  = data;
         @(negedge clk);
       end
@@ -640,6 +733,11 @@ module pav_ec_tb;
       record.mvds[part].x = MVD_W'(ec_mb_field(index, 24 + 2 * part));
       record.mvds[part].y = MVD_W'(ec_mb_field(index, 25 + 2 * part));
     end
+    if (ec_mb_check(index, 0) != 0) begin
+      record.pcm_check = 1'b1;
+      record.pcm_bound = 16'((ec_mb_check(index, 1) > BOUND_MAX) ? BOUND_MAX : ec_mb_check(index, 1));
+      flagged_written++;
+    end
     syntax_if.hdr_valid   = 1'b1;
     syntax_if.hdr_slot    = SYNTAX_SLOT_W'(s3_slot);
     syntax_if.hdr         = record;
@@ -655,13 +753,15 @@ module pav_ec_tb;
                            input int qp, input logic send_ps, input int deblock_idc,
                            input int alpha, input int beta, input int cqp_offset, input int style,
                            input logic cbr_mode, input int filler, input int abort_after = -1,
-                           input int reset_after = -1);
+                           input int reset_after = -1, input int check_mode = CHECK_NONE,
+                           input int check_percent = 0, input int check_limit = 3200);
     frame_cfg_t cfg;
     int         total;
     int         width_mbs;
     int         start_expected;
     int         au_bytes;
 
+    ec_check_config(check_mode, check_percent, check_limit);
     total = ec_gen_frame(
         seed,
         width,
@@ -709,6 +809,7 @@ module pav_ec_tb;
     cfg.coding.beta_offset_div2  = DBK_OFFSET_W'(beta);
     cfg.coding.chroma_qp_offset  = CQP_OFFSET_W'(cqp_offset);
     cfg.coding.rc_mode           = cbr_mode ? RC_CBR : RC_FIXED_QP;
+    cfg.coding.ipcm_limit        = 16'(ec_check_limit());
     cfg.frame_type               = frame_type;
     cfg.frame_num                = FRAME_NUM_W'(frame_num);
     cfg.idr_pic_id               = IDR_ID_W'(idr_pic_id);
@@ -719,6 +820,9 @@ module pav_ec_tb;
 
     frame_if.cfg                 = cfg;
     frame_cycles                 = cycle;
+    flagged_written              = 0;
+    verdicts_seen                = 0;
+    verdicts_pcm_frame           = 0;
     committed                    = 0;
     ec_width_mbs                 = width_mbs;
     ec_total                     = total;
@@ -736,6 +840,7 @@ module pav_ec_tb;
     // A reset in mid-frame drops the frame and returns the ring pointers to zero
     if (reset_after >= 0) begin
       repeat ($urandom_range(0, 40)) @(negedge clk);
+      if (verdict_if.pending) reset_while_pending++;
       rst_n                 = 1'b0;
       stage_enable          = 1'b0;
       frame_if.frame_active = 1'b0;
@@ -793,6 +898,8 @@ module pav_ec_tb;
     end
     if (mb_bits_seen != total)
       error($sformatf("%0d bit counts for %0d macroblocks", mb_bits_seen, total));
+    if (verdicts_seen != flagged_written)
+      error($sformatf("%0d verdicts for %0d flagged macroblocks", verdicts_seen, flagged_written));
     stream_offset += ec_expected_size();
     frames_done++;
     if (cabac_frames) begin
@@ -863,6 +970,15 @@ module pav_ec_tb;
     run_frame(20, 80, 16, FRAME_P, 3, 2, 30, 1'b0, 0, 0, 0, 0, 1, 1'b0, 0);
     drain_reader();
 
+    // CABAC I_PCM check with the small ring and a slow reader
+    cabac_frames = 1'b1;
+    run_frame(21, 64, 32, FRAME_IDR, 0, 9, 10, 1'b1, 0, 0, 0, 0, 1, 1'b0, 0, -1, -1, CHECK_CHANCE,
+              100, 700);
+    run_frame(22, 64, 32, FRAME_P, 1, 9, 10, 1'b0, 0, 0, 0, 0, 1, 1'b0, 0, -1, -1, CHECK_CHANCE,
+              100, 500);
+    cabac_frames = 1'b0;
+    drain_reader();
+
     // Aborted frames, each followed by an IDR picture
     run_frame(30, 64, 48, FRAME_P, 4, 2, 30, 1'b0, 0, 0, 0, 0, 0, 1'b0, 0, 5);
     drain_reader();
@@ -915,6 +1031,50 @@ module pav_ec_tb;
     run_frame(308, 64, 48, FRAME_P, 2, 6, 30, 1'b0, 0, 0, 0, 0, 0, 1'b0, 0, 7);
     drain_reader();
     run_frame(309, 50, 34, FRAME_IDR, 0, 7, 30, 1'b1, 0, 0, 0, 0, 4, 1'b0, 0);
+
+    // CABAC I_PCM check: a flagged macroblock at the limit and one over it,
+    // flagged runs with rewinds and early verdicts in I and P pictures, QP 0
+    // with rewinds and cabac_zero_words, and an abort and a reset with
+    // flagged macroblocks in the coder
+    for (int frame = 0; frame < 4; frame++) begin
+      run_frame(400 + frame, 64, 48, (frame % 2 == 0) ? FRAME_IDR : FRAME_P, frame % 2, 8,
+                20 + frame, frame % 2 == 0, 0, 0, 0, 0, frame % 2, 1'b0, 0, -1, -1,
+                (frame < 2) ? CHECK_AT_LIMIT : CHECK_OVER, 0, 0);
+    end
+    for (int frame = 0; frame < 6; frame++) begin
+      run_frame(410 + frame, 96, 64, (frame == 0) ? FRAME_IDR : FRAME_P, frame, 9,
+                16 + 2 * frame, frame == 0, 0, 0, 0, 0, frame % 2, 1'b0, 0, -1, -1, CHECK_CHANCE,
+                (frame < 3) ? 100 : 60, 300 + 150 * frame);
+    end
+    zero_words_before = zero_words_seen;
+    run_frame(420, 64, 48, FRAME_IDR, 0, 10, 0, 1'b1, 0, 0, 0, 0, 4, 1'b0, 0, -1, -1,
+              CHECK_CHANCE, 100, 800);
+    if (zero_words_seen == zero_words_before) error("no cabac_zero_word in the QP 0 check frame");
+    if (verdicts_pcm_frame == 0) error("no rewind in the QP 0 check frame");
+    run_frame(421, 64, 48, FRAME_P, 1, 10, 12, 1'b0, 0, 0, 0, 0, 1, 1'b0, 0, 6, -1,
+              CHECK_CHANCE, 100, 200);
+    drain_reader();
+    run_frame(422, 64, 48, FRAME_IDR, 0, 11, 12, 1'b1, 0, 0, 0, 0, 1, 1'b0, 0, -1, 5,
+              CHECK_CHANCE, 100, 200);
+    run_frame(423, 64, 48, FRAME_IDR, 0, 0, 12, 1'b1, 0, 0, 0, 0, 1, 1'b0, 0, -1, -1,
+              CHECK_CHANCE, 100, 400);
+    drain_reader();
+    $display("I_PCM check: %0d verdicts, %0d I_PCM, %0d normal of which %0d early",
+             verdicts_total, verdicts_pcm, verdicts_normal, verdicts_early);
+    $display("  last macroblock flagged %0d, rewinds after I_NxN %0d and P_Skip %0d",
+             last_flagged, rewound_after_i4, rewound_after_skip);
+    $display("  ring stalls with a verdict open %0d cycles, abort %0d and reset %0d with one open",
+             stall_while_pending, abort_while_pending, reset_while_pending);
+    if (verdicts_pcm == 0 || verdicts_normal == 0 || verdicts_early == 0)
+      error("a kind of verdict was not seen");
+    if (last_flagged == 0) error("no flagged last macroblock");
+    if (rewound_after_i4 == 0 || rewound_after_skip == 0)
+      error("no rewind after an I_NxN or a P_Skip neighbour");
+    if (stall_while_pending == 0) error("the ring never stalled with a verdict open");
+    if (abort_while_pending == 0 || reset_while_pending == 0)
+      error("no abort or reset with a verdict open");
+    if (at_limit_fits == 0 || over_limit_rewound == 0)
+      error("no flagged macroblock at the limit or one over it");
     cabac_frames = 1'b0;
     run_frame(310, 50, 34, FRAME_IDR, 0, 8, 30, 1'b1, 0, 0, 0, 0, 0, 1'b0, 0);
     drain_reader();

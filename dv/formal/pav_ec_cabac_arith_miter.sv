@@ -27,6 +27,9 @@ module pav_ec_cabac_arith_miter
   // Both copies
   // ---------------------------------------------------------------------------
 
+  // Trial bins are left out. They move only the shadow range and the trial
+  // count and never reach the resolution stage, which the coder checker asserts.
+
   logic                     push_a;
   logic                     push_b;
   logic                     is_element_a;
@@ -57,6 +60,7 @@ module pav_ec_cabac_arith_miter
       .advance        (advance),
       .count_restart  (count_restart),
       .in_valid       (in_valid),
+      .in_trial       (1'b0),
       .in_kind        (in_kind),
       .in_value       (in_value),
       .in_lps         (in_lps),
@@ -71,6 +75,9 @@ module pav_ec_cabac_arith_miter
       .cmd_tail       (tail_a),
       .cmd_tail_length(tail_length_a),
       .cmd_flush      (flush_a),
+      .limit          ('0),
+      .verdict_valid  (),
+      .verdict_pcm    (),
       .busy           (busy_a)
   );
 
@@ -83,6 +90,7 @@ module pav_ec_cabac_arith_miter
       .advance        (advance),
       .count_restart  (count_restart),
       .in_valid       (in_valid),
+      .in_trial       (1'b0),
       .in_kind        (in_kind),
       .in_value       (in_value),
       .in_lps         (in_lps),
@@ -97,6 +105,9 @@ module pav_ec_cabac_arith_miter
       .cmd_tail       (tail_b),
       .cmd_tail_length(tail_length_b),
       .cmd_flush      (flush_b),
+      .limit          ('0),
+      .verdict_valid  (),
+      .verdict_pcm    (),
       .busy           (busy_b)
   );
 
@@ -162,6 +173,8 @@ module pav_ec_cabac_arith_miter
         assert (u_design.interval_element == u_mutant.interval_element);
       end
       assert (u_design.range == u_mutant.range);
+      assert (!u_design.interval_trial && !u_mutant.interval_trial);
+      assert (!u_design.trial_open && !u_mutant.trial_open);
       assert (u_design.resolve_valid == u_mutant.resolve_valid);
       if (u_design.resolve_valid) begin
         assert (u_design.resolve_start == u_mutant.resolve_start);

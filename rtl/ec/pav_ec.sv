@@ -22,6 +22,7 @@ module pav_ec
           pav_frame_if.unit    frame,
           pav_stage_if.unit    stage,
           pav_syntax_if.ec     syntax,
+          pav_verdict_if.ec    verdict,
           pav_axi_wr_if.client wr,
           pav_ring_if.writer   ring,
           pav_rc_if.ec         rc
@@ -320,6 +321,14 @@ module pav_ec
   element_t                       coder_element;
   logic                           coder_busy;
   logic     [CTX_INIT_TYPE_W-1:0] init_type;
+  logic     [    PCM_COUNT_W-1:0] pcm_limit;
+  logic                           verdict_valid;
+  logic                           verdict_pcm;
+  logic     [     MB_INDEX_W-1:0] trial_index;
+
+  // The limit under CABAC is capped by the specification
+  assign pcm_limit = (cfg.coding.ipcm_limit < PCM_LIMIT_CAP) ? cfg.coding.ipcm_limit :
+                                                               PCM_LIMIT_CAP;
 
   // cabac_init_idc 0 in P slices
   assign init_type = (cfg.frame_type == FRAME_P) ? CTX_INIT_TYPE_W'(1) : CTX_INIT_TYPE_W'(0);
@@ -327,43 +336,76 @@ module pav_ec
   pav_ec_cabac_bin #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_binarizer (
-      .clk         (clk_cabac),
-      .rst_n       (rst_n),
-      .clear       (clear),
-      .frame_start (frame.frame_start),
-      .p_slice     (cfg.frame_type == FRAME_P),
-      .run         ((state == FRAME_MACROBLOCKS) && start_token && cabac),
-      .mb_start    (bin_mb_start),
-      .slice_done  (bin_slice_done),
-      .head_valid  (head_valid),
-      .head_hdr    (head_hdr),
-      .head_coded  (head_coded),
-      .release_slot(bin_release_slot),
-      .read_sel    (bin_read_sel),
-      .read_word   (bin_read_word),
-      .read_data   (read_data),
-      .bin_valid   (bin_valid),
-      .bin_ready   (bin_ready),
-      .bin         (bin),
-      .busy        (binarizer_busy)
+      .clk          (clk_cabac),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .frame_start  (frame.frame_start),
+      .p_slice      (cfg.frame_type == FRAME_P),
+      .run          ((state == FRAME_MACROBLOCKS) && start_token && cabac),
+      .mb_start     (bin_mb_start),
+      .slice_done   (bin_slice_done),
+      .head_valid   (head_valid),
+      .head_hdr     (head_hdr),
+      .head_coded   (head_coded),
+      .release_slot (bin_release_slot),
+      .read_sel     (bin_read_sel),
+      .read_word    (bin_read_word),
+      .read_data    (read_data),
+      .verdict_valid(verdict_valid),
+      .verdict_pcm  (verdict_pcm),
+      .trial_index  (trial_index),
+      .bin_valid    (bin_valid),
+      .bin_ready    (bin_ready),
+      .bin          (bin),
+      .busy         (binarizer_busy)
   );
 
   pav_ec_cabac u_coder (
-      .clk        (clk_cabac),
-      .rst_n      (rst_n),
-      .clear      (clear),
-      .init_start (coder_init),
-      .slice_qp   (cfg.frame_qp),
-      .init_type  (init_type),
-      .init_done  (coder_init_done),
-      .bin_valid  (bin_valid),
-      .bin_ready  (bin_ready),
-      .bin        (bin),
-      .out_valid  (coder_valid),
-      .out_ready  (coder_ready),
-      .out_element(coder_element),
-      .busy       (coder_busy)
+      .clk          (clk_cabac),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .init_start   (coder_init),
+      .slice_qp     (cfg.frame_qp),
+      .init_type    (init_type),
+      .init_done    (coder_init_done),
+      .bin_valid    (bin_valid),
+      .bin_ready    (bin_ready),
+      .bin          (bin),
+      .out_valid    (coder_valid),
+      .out_ready    (coder_ready),
+      .out_element  (coder_element),
+      .limit        (pcm_limit),
+      .verdict_valid(verdict_valid),
+      .verdict_pcm  (verdict_pcm),
+      .busy         (coder_busy)
   );
+
+  // ---------------------------------------------------------------------------
+  // Verdicts
+  // ---------------------------------------------------------------------------
+
+  // Flagged entries committed and not yet decided, at most the buffer's
+  localparam int FLAGGED_W = $clog2(SYNTAX_SLOTS + 1);
+
+  logic [FLAGGED_W-1:0] flagged;
+  logic                 flag_commit;
+
+  assign flag_commit = syntax.hdr_valid && syntax.hdr.pcm_check;
+
+  always_ff @(posedge clk_gated) begin
+    if (!rst_n || frame.abort) begin
+      flagged <= '0;
+    end else if (flag_commit && !verdict_valid) begin
+      flagged <= flagged + 1'b1;
+    end else if (verdict_valid && !flag_commit) begin
+      flagged <= flagged - 1'b1;
+    end
+  end
+
+  assign verdict.pending = (flagged != '0);
+  assign verdict.valid   = verdict_valid;
+  assign verdict.index   = trial_index;
+  assign verdict.pcm     = verdict_pcm;
 
   // ---------------------------------------------------------------------------
   // Slice end state
@@ -612,7 +654,7 @@ module pav_ec
       .clear      (clear),
       .frame_start(frame.frame_start),
       .mb_count   (mb_count),
-      .bin_taken  (bin_valid && bin_ready),
+      .bin_taken  (bin_valid && bin_ready && !bin.trial),
       .bin_kind   (bin.kind),
       .start      (slice_coded && !tail_active && !binarizer_busy && !coder_busy && !coder_valid),
       .path_idle  (path_idle),

@@ -24,6 +24,9 @@ module pav_ec_cabac
     output logic                           out_valid,
     input  logic                           out_ready,
     output element_t                       out_element,
+    input  logic     [    PCM_COUNT_W-1:0] limit,
+    output logic                           verdict_valid,
+    output logic                           verdict_pcm,
     output logic                           busy
 );
 
@@ -71,6 +74,8 @@ module pav_ec_cabac
       .init_busy (init_busy),
       .init_done (init_done),
       .update    (advance && bin_valid_s1 && (bin_s1.kind == BIN_DECISION)),
+      .trial     (bin_s1.trial),
+      .trial_over(advance && bin_valid_s1 && !bin_s1.trial),
       .ctx_index (bin_s1.ctx_index),
       .bin_value (bin_s1.value),
       .lps       (lps_s1),
@@ -105,6 +110,7 @@ module pav_ec_cabac
       .advance        (advance),
       .count_restart  (init_start),
       .in_valid       (bin_valid_s1),
+      .in_trial       (bin_s1.trial),
       .in_kind        (bin_s1.kind),
       .in_value       (bin_s1.value),
       .in_lps         (lps_s1),
@@ -119,6 +125,9 @@ module pav_ec_cabac
       .cmd_tail       (cmd_tail),
       .cmd_tail_length(cmd_tail_length),
       .cmd_flush      (cmd_flush),
+      .limit          (limit),
+      .verdict_valid  (verdict_valid),
+      .verdict_pcm    (verdict_pcm),
       .busy           (arith_busy)
   );
 

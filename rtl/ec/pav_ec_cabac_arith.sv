@@ -8,6 +8,11 @@
 // the bits shifted out go to the resolution stage, which writes them in
 // clause 9.3.4.2 order. The resolution stage holds the outstanding bits as a
 // count behind a head bit, and passes on each write as head, run and tail.
+//
+// Trial bins of a flagged macroblock move a shadow codIRange only and count
+// its shifts. They never reach the resolution stage, so codILow, the
+// outstanding run and the first-bit state keep their values from before the
+// trial. The verdict comes as soon as it is certain.
 module pav_ec_cabac_arith
   import pav_ec_pkg::*;
 #(
@@ -20,6 +25,7 @@ module pav_ec_cabac_arith
     input  logic                               count_restart,
     // Bin from stage 1
     input  logic                               in_valid,
+    input  logic                               in_trial,
     input  bin_kind_e                          in_kind,
     input  logic                               in_value,
     input  logic                               in_lps,
@@ -35,6 +41,10 @@ module pav_ec_cabac_arith
     output logic      [              8:0]      cmd_tail,
     output logic      [              3:0]      cmd_tail_length,
     output logic                               cmd_flush,
+    // I_PCM check of a flagged macroblock
+    input  logic      [  PCM_COUNT_W-1:0]      limit,
+    output logic                               verdict_valid,
+    output logic                               verdict_pcm,
     output logic                               busy
 );
 
@@ -50,6 +60,7 @@ module pav_ec_cabac_arith
   // ---------------------------------------------------------------------------
 
   logic                 interval_valid;
+  logic                 interval_trial;
   bin_kind_e            interval_kind;
   logic                 interval_value;
   logic                 interval_lps;
@@ -59,9 +70,11 @@ module pav_ec_cabac_arith
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       interval_valid <= 1'b0;
+      interval_trial <= 1'b0;
       interval_kind  <= BIN_START;
     end else if (advance) begin
       interval_valid <= in_valid;
+      interval_trial <= in_trial;
       interval_kind  <= in_kind;
     end
   end
@@ -81,6 +94,8 @@ module pav_ec_cabac_arith
   // ---------------------------------------------------------------------------
 
   logic [RANGE_W-1:0] range;
+  logic [RANGE_W-1:0] trial_range;
+  logic [RANGE_W-1:0] range_now;
   logic [  LOW_W-1:0] low;
   logic [RANGE_W-1:0] range_lps;
   logic [RANGE_W-1:0] range_mps;
@@ -90,14 +105,16 @@ module pav_ec_cabac_arith
   logic [SHIFT_W-1:0] shift;
   logic [  LOW_W+1:0] bypass_sum;
 
+  assign range_now = interval_trial ? trial_range : range;
+
   // A terminate bin is a decision with codIRangeLPS 2, its value taking the LPS
   assign range_lps  = (interval_kind == BIN_TERMINATE) ? RANGE_TERMINATE :
-                                                          RANGE_W'(interval_range_lps[range[7:6]]);
-  assign range_mps = range - range_lps;
+                                                          RANGE_W'(interval_range_lps[range_now[7:6]]);
+  assign range_mps = range_now - range_lps;
   assign take_lps = (interval_kind == BIN_TERMINATE) ? interval_value : interval_lps;
   assign low_sum = {1'b0, low} + (take_lps ? {1'b0, range_mps} : '0);
   assign range_kept = take_lps ? range_lps : range_mps;
-  assign bypass_sum = {1'b0, low, 1'b0} + (interval_value ? (LOW_W + 2)'(range) : '0);
+  assign bypass_sum = {1'b0, low, 1'b0} + (interval_value ? (LOW_W + 2)'(range_now) : '0);
 
   // Leading zeros of the kept range, one shift per zero
   always_comb begin
@@ -130,7 +147,7 @@ module pav_ec_cabac_arith
         carry          = bypass_sum[LOW_W+1];
         shifted_bits   = {bypass_sum[LOW_W], {(BITS_W - 1) {1'b0}}};
         shifted_length = SHIFT_W'(1);
-        range_next     = range;
+        range_next     = range_now;
         low_next       = bypass_sum[LOW_W-1:0];
       end
       BIN_TERMINATE: begin
@@ -150,10 +167,10 @@ module pav_ec_cabac_arith
         range_next     = RANGE_START;
         low_next       = '0;
       end
-      BIN_ELEMENT: begin
+      BIN_ELEMENT, BIN_TRIAL: begin
         carry          = 1'b0;
         shifted_length = '0;
-        range_next     = range;
+        range_next     = range_now;
         low_next       = low;
       end
       default: begin
@@ -166,10 +183,92 @@ module pav_ec_cabac_arith
       range <= RANGE_START;
       low   <= '0;
     end else if (advance && interval_valid) begin
-      range <= range_next;
-      low   <= low_next;
+      if (!interval_trial) begin
+        range <= range_next;
+        low   <= low_next;
+      end
     end
   end
+
+  // A trial starts from the range of the bins before it
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      trial_range <= RANGE_START;
+    end else if (advance && interval_valid && interval_trial) begin
+      trial_range <= (interval_kind == BIN_TRIAL) ? range : range_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Trial count and verdict
+  // ---------------------------------------------------------------------------
+
+  // The count takes seven shifts for a flush, and the bound ten bits for a
+  // terminate bin of value 1. The bound left is taken as 0 once the
+  // macroblock end of the trial has passed, even if the bound from S3 is not
+  // used up.
+  localparam logic [PCM_COUNT_W-1:0] BOUND_DECISION = 16'd6;
+  localparam logic [PCM_COUNT_W-1:0] BOUND_FLUSH = 16'd10;
+  localparam logic [PCM_COUNT_W-1:0] SHIFTS_FLUSH = 16'd7;
+
+  logic                   trial_open;
+  logic                   trial_end;
+  logic [PCM_COUNT_W-1:0] trial_shifts;
+  logic [PCM_COUNT_W-1:0] trial_bound;
+  logic [PCM_COUNT_W-1:0] bin_shifts;
+  logic [PCM_COUNT_W-1:0] bin_bound;
+  logic [  PCM_COUNT_W:0] trial_reach;
+  logic                   counted;
+
+  always_comb begin
+    bin_shifts = PCM_COUNT_W'(shifted_length);
+    bin_bound  = '0;
+    case (interval_kind)
+      BIN_DECISION: bin_bound = BOUND_DECISION;
+      BIN_BYPASS: bin_bound = PCM_COUNT_W'(1);
+      BIN_TERMINATE: begin
+        if (interval_value) begin
+          bin_shifts = SHIFTS_FLUSH;
+          bin_bound  = BOUND_FLUSH;
+        end else begin
+          bin_bound = PCM_COUNT_W'(1);
+        end
+      end
+      default: bin_shifts = '0;
+    endcase
+  end
+
+  assign counted = advance && interval_valid && interval_trial && trial_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      trial_open   <= 1'b0;
+      trial_end    <= 1'b0;
+      trial_shifts <= '0;
+      trial_bound  <= '0;
+    end else if (advance && interval_valid && interval_trial && (interval_kind == BIN_TRIAL)) begin
+      trial_open   <= 1'b1;
+      trial_end    <= 1'b0;
+      trial_shifts <= '0;
+      trial_bound  <= interval_element.value[PCM_COUNT_W-1:0];
+    end else begin
+      if (verdict_valid) begin
+        trial_open <= 1'b0;
+      end
+      if (counted) begin
+        trial_shifts <= trial_shifts + bin_shifts;
+        trial_bound  <= (trial_bound > bin_bound) ? trial_bound - bin_bound : '0;
+        if ((interval_kind == BIN_ELEMENT) && (interval_element.kind == ELEM_MB_END)) begin
+          trial_end <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign trial_reach = (PCM_COUNT_W + 1)'(trial_shifts) + (PCM_COUNT_W + 1)'(trial_bound);
+  assign verdict_pcm = (trial_shifts > limit);
+  assign verdict_valid = trial_open && (verdict_pcm || trial_end ||
+                                        (trial_reach <= (PCM_COUNT_W + 1)'(limit)));
 
   // ---------------------------------------------------------------------------
   // Stage 3 register
@@ -193,7 +292,7 @@ module pav_ec_cabac_arith
       resolve_length     <= '0;
       resolve_flush      <= 1'b0;
     end else if (advance) begin
-      resolve_valid      <= interval_valid;
+      resolve_valid      <= interval_valid && !interval_trial;
       resolve_start      <= (interval_kind == BIN_START);
       resolve_is_element <= (interval_kind == BIN_ELEMENT);
       resolve_carry      <= carry;
@@ -341,6 +440,6 @@ module pav_ec_cabac_arith
   assign cmd_tail_length = tail_length;
   assign cmd_flush = resolve_flush;
 
-  assign busy = interval_valid || resolve_valid;
+  assign busy = interval_valid || resolve_valid || trial_open;
 
 endmodule

@@ -12,6 +12,12 @@
 // the macroblock end mark and the alignment of the trailing bits. The
 // cabac_zero_words and the access unit mark after them are left to the user
 // of the coder, which knows the slice size.
+//
+// A macroblock that S3 flags for the I_PCM check is first sent as a trial:
+// a trial start that carries its bound, then its bins marked as trial, with
+// no neighbour, slice or QP delta state updated. At the verdict of the coder
+// the queue is dropped and the macroblock is sequenced again from its start,
+// as coded or as I_PCM with the samples of its PCM words.
 module pav_ec_cabac_bin
   import pav_pkg::*;
   import pav_ec_pkg::*;
@@ -36,6 +42,10 @@ module pav_ec_cabac_bin
     output logic                                 read_sel,
     output logic       [SYNTAX_WORD_INDEX_W-1:0] read_word,
     input  levels_t                              read_data,
+    // I_PCM check
+    input  logic                                 verdict_valid,
+    input  logic                                 verdict_pcm,
+    output logic       [         MB_INDEX_W-1:0] trial_index,
     // Bins
     output logic                                 bin_valid,
     input  logic                                 bin_ready,
@@ -51,11 +61,13 @@ module pav_ec_cabac_bin
   localparam logic [1:0] PCM_LAST_PART = 2'd3;
   localparam logic [2:0] COUNT_MAX = 3'd4;
 
-  typedef enum logic [1:0] {
-    SEQ_IDLE   = 2'd0,
-    SEQ_HEADER = 2'd1,
-    SEQ_PCM    = 2'd2,
-    SEQ_BLOCKS = 2'd3
+  typedef enum logic [2:0] {
+    SEQ_IDLE   = 3'd0,
+    SEQ_HEADER = 3'd1,
+    SEQ_PCM    = 3'd2,
+    SEQ_BLOCKS = 3'd3,
+    SEQ_TRIAL  = 3'd4,  // trial start with the bound
+    SEQ_WAIT   = 3'd5   // trial sent, verdict to come
   } seq_state_e;
 
   typedef enum logic [1:0] {
@@ -76,6 +88,12 @@ module pav_ec_cabac_bin
   logic       [       SYNTAX_WORDS-1:0] blocks_present_q;
   logic                                 slice_first;
   logic                                 previous_delta;
+  logic                                 trial;
+  logic                                 pcm_recode;
+  logic       [        PCM_COUNT_W-1:0] bound;
+  logic                                 restart;
+  mb_syntax_t                           start_hdr;
+  logic       [SYNTAX_WORD_INDEX_W-1:0] pcm_base;
 
   // ---------------------------------------------------------------------------
   // Macroblock classification
@@ -94,14 +112,22 @@ module pav_ec_cabac_bin
   logic       avail_left;
   logic       avail_top;
 
-  assign head_skip     = (head_hdr.mb_type == MB_P_SKIP);
-  assign head_i16      = (head_hdr.mb_type == MB_I_16X16);
-  assign head_i4       = (head_hdr.mb_type == MB_I_4X4);
-  assign head_inter    = head_hdr.mb_type inside {MB_P_16X16, MB_P_16X8, MB_P_8X16, MB_P_8X8};
-  assign head_cbp_zero = (head_hdr.cbp_luma == '0) && (head_hdr.cbp_chroma == '0);
+  // A restart after an I_PCM verdict takes the entry as I_PCM
+  always_comb begin
+    start_hdr = head_hdr;
+    if (restart && verdict_pcm) begin
+      start_hdr.mb_type = MB_I_PCM;
+    end
+  end
+
+  assign head_skip     = (start_hdr.mb_type == MB_P_SKIP);
+  assign head_i16      = (start_hdr.mb_type == MB_I_16X16);
+  assign head_i4       = (start_hdr.mb_type == MB_I_4X4);
+  assign head_inter    = start_hdr.mb_type inside {MB_P_16X16, MB_P_16X8, MB_P_8X16, MB_P_8X8};
+  assign head_cbp_zero = (start_hdr.cbp_luma == '0) && (start_hdr.cbp_chroma == '0);
 
   always_comb begin
-    case (head_hdr.mb_type)
+    case (start_hdr.mb_type)
       MB_P_16X16: head_parts = 3'd1;
       MB_P_16X8, MB_P_8X16: head_parts = 3'd2;
       MB_P_8X8: head_parts = 3'd4;
@@ -115,7 +141,7 @@ module pav_ec_cabac_bin
     steps_present[STEP_SLICE_START]  = slice_first;
     steps_present[STEP_SKIP]         = p_slice;
     steps_present[STEP_MB_TYPE]      = !head_skip;
-    steps_present[STEP_SUB_TYPE]     = (head_hdr.mb_type == MB_P_8X8);
+    steps_present[STEP_SUB_TYPE]     = (start_hdr.mb_type == MB_P_8X8);
     for (int index = 0; index < BLOCKS_4X4; index++) begin
       steps_present[int'(STEP_INTRA4)+index] = head_i4;
     end
@@ -127,20 +153,20 @@ module pav_ec_cabac_bin
     steps_present[STEP_QP_DELTA]     = head_i16 || ((head_i4 || head_inter) && !head_cbp_zero);
     steps_present[STEP_END_OF_SLICE] = 1'b1;
     steps_present[STEP_MB_END]       = 1'b1;
-    steps_present[STEP_SLICE_ALIGN]  = head_hdr.pos.last_in_frame;
+    steps_present[STEP_SLICE_ALIGN]  = start_hdr.pos.last_in_frame;
     steps_present[STEP_NONE]         = 1'b1;
 
     blocks_present                   = '0;
     if (head_i16 || head_i4 || head_inter) begin
       blocks_present[SYN_LUMA_DC] = head_i16;
       for (int index = 0; index < BLOCKS_4X4; index++) begin
-        blocks_present[SYN_LUMA_AC0+index] = head_hdr.cbp_luma[index/4];
+        blocks_present[SYN_LUMA_AC0+index] = start_hdr.cbp_luma[index/4];
       end
-      blocks_present[SYN_CB_DC] = (head_hdr.cbp_chroma != 2'd0);
-      blocks_present[SYN_CR_DC] = (head_hdr.cbp_chroma != 2'd0);
+      blocks_present[SYN_CB_DC] = (start_hdr.cbp_chroma != 2'd0);
+      blocks_present[SYN_CR_DC] = (start_hdr.cbp_chroma != 2'd0);
       for (int index = 0; index < 4; index++) begin
-        blocks_present[SYN_CB_AC0+index] = (head_hdr.cbp_chroma == 2'd2);
-        blocks_present[SYN_CR_AC0+index] = (head_hdr.cbp_chroma == 2'd2);
+        blocks_present[SYN_CB_AC0+index] = (start_hdr.cbp_chroma == 2'd2);
+        blocks_present[SYN_CR_AC0+index] = (start_hdr.cbp_chroma == 2'd2);
       end
     end
   end
@@ -227,6 +253,7 @@ module pav_ec_cabac_bin
       .clk          (clk),
       .rst_n        (rst_n),
       .mb_start     (mb_start),
+      .restart      (restart),
       .start_x      (head_hdr.pos.x),
       .start_has_top(head_hdr.pos.y != '0),
       .block_valid  (block_update),
@@ -304,7 +331,7 @@ module pav_ec_cabac_bin
   always_comb begin
     logic [VALUE_W-1:0] samples;
     samples = '0;
-    if (coded_flags[pcm_word]) begin
+    if (coded_flags[pcm_word] || pcm_recode) begin
       samples = {
         read_data[4*int'(pcm_part)][7:0],
         read_data[4*int'(pcm_part)+1][7:0],
@@ -343,10 +370,23 @@ module pav_ec_cabac_bin
   logic [DESC_COUNT_W-1:0] desc_count;
   // verilator lint_on UNUSEDSIGNAL
 
+  desc_t trial_desc;
+
+  always_comb begin
+    trial_desc              = '0;
+    trial_desc.pass         = 1'b1;
+    trial_desc.pass_kind    = BIN_TRIAL;
+    trial_desc.pass_element = make_element(ELEM_BITS, VALUE_W'(bound), '0);
+  end
+
   always_comb begin
     push_valid = 1'b0;
     push_desc  = header_desc;
     case (state)
+      SEQ_TRIAL: begin
+        push_valid = 1'b1;
+        push_desc  = trial_desc;
+      end
       SEQ_HEADER: push_valid = 1'b1;
       SEQ_PCM: begin
         push_valid = 1'b1;
@@ -359,6 +399,7 @@ module pav_ec_cabac_bin
       default: begin
       end
     endcase
+    push_desc.trial = trial;
   end
 
   assign push = push_valid && !desc_full;
@@ -369,7 +410,7 @@ module pav_ec_cabac_bin
   ) u_desc_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clear    (clear),
+      .clear    (clear || restart),
       .push     (push),
       .push_data(push_desc),
       .pop      (desc_pop),
@@ -384,7 +425,7 @@ module pav_ec_cabac_bin
   pav_ec_cabac_bin_emit u_emit (
       .clk       (clk),
       .rst_n     (rst_n),
-      .clear     (clear),
+      .clear     (clear || restart),
       .desc_empty(desc_empty),
       .desc      (desc_head),
       .desc_pop  (desc_pop),
@@ -404,10 +445,13 @@ module pav_ec_cabac_bin
 
   assign start_mb     = (state == SEQ_IDLE) && run && head_valid;
   assign mb_start     = start_mb && !release_slot;
-  assign block_update = (state == SEQ_BLOCKS) && push && !level_phase;
+  assign restart      = trial && verdict_valid;
+  assign block_update = (state == SEQ_BLOCKS) && push && !level_phase && !restart;
   assign block_done   = level_phase ? !next_valid : !block_coded;
   assign header_done  = (state == SEQ_HEADER) && push && (next_step == STEP_NONE);
-  assign mb_end       = header_done;
+  assign mb_end       = header_done && !trial;
+  assign trial_index  = mb.pos.index;
+  assign pcm_base     = pcm_recode ? SYNTAX_WORD_INDEX_W'(SYN_PCM0) : '0;
 
   // Syntax buffer reads, the next word as the current one is used up
   always_comb begin
@@ -435,6 +479,11 @@ module pav_ec_cabac_bin
       default: begin
       end
     endcase
+
+    // The samples of a rewind sit in the PCM words of the entry
+    if (state == SEQ_PCM) begin
+      read_word = read_word + pcm_base;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -456,6 +505,24 @@ module pav_ec_cabac_bin
       slice_done       <= 1'b0;
       slice_first      <= 1'b0;
       previous_delta   <= 1'b0;
+      trial            <= 1'b0;
+      pcm_recode       <= 1'b0;
+    end else if (restart) begin
+      // Sequence the entry again from its start, the queue is dropped
+      state            <= SEQ_HEADER;
+      trial            <= 1'b0;
+      pcm_recode       <= verdict_pcm;
+      step             <= first_step;
+      steps_present_q  <= steps_present;
+      blocks_present_q <= blocks_present;
+      block_loaded     <= 1'b0;
+      level_phase      <= 1'b0;
+      level_position   <= '0;
+      count_eq1        <= '0;
+      count_gt1        <= '0;
+      pcm_stage        <= PCM_ALIGN;
+      pcm_word         <= '0;
+      pcm_part         <= '0;
     end else begin
       release_slot <= 1'b0;
       slice_done   <= 1'b0;
@@ -466,16 +533,25 @@ module pav_ec_cabac_bin
       case (state)
         SEQ_IDLE: begin
           if (mb_start) begin
-            state            <= SEQ_HEADER;
+            state            <= head_hdr.pcm_check ? SEQ_TRIAL : SEQ_HEADER;
+            trial            <= head_hdr.pcm_check;
+            pcm_recode       <= 1'b0;
             step             <= first_step;
             steps_present_q  <= steps_present;
             blocks_present_q <= blocks_present;
           end
         end
+        SEQ_TRIAL: begin
+          if (push) begin
+            state <= SEQ_HEADER;
+          end
+        end
+        SEQ_WAIT: begin
+        end
         SEQ_HEADER: begin
           if (push) begin
             step <= next_step;
-            if (step == STEP_SLICE_START) begin
+            if ((step == STEP_SLICE_START) && !trial) begin
               slice_first <= 1'b0;
             end
             if ((step == STEP_MB_TYPE) && is_pcm) begin
@@ -489,6 +565,8 @@ module pav_ec_cabac_bin
               block        <= first_block;
               block_loaded <= 1'b0;
               level_phase  <= 1'b0;
+            end else if ((next_step == STEP_NONE) && trial) begin
+              state <= SEQ_WAIT;
             end else if (next_step == STEP_NONE) begin
               state          <= SEQ_IDLE;
               release_slot   <= 1'b1;
@@ -547,9 +625,16 @@ module pav_ec_cabac_bin
 
   // Macroblock record, data only
   always_ff @(posedge clk) begin
-    if (mb_start) begin
-      mb    <= head_hdr;
+    if (mb_start || restart) begin
+      mb    <= start_hdr;
       coded <= head_coded;
+    end
+  end
+
+  // Bound of the trial, data only
+  always_ff @(posedge clk) begin
+    if (mb_start) begin
+      bound <= head_hdr.pcm_bound;
     end
   end
 

@@ -28,11 +28,23 @@ module pav_ec_cabac_bin_chk
     input logic                           bin_valid,
     input logic                           bin_ready,
     input bin_t                           bin,
-    input logic [SUFFIX_K_W-1:0]          eg_k
+    input logic [SUFFIX_K_W-1:0]          eg_k,
+    // I_PCM check
+    input logic                           p_slice,
+    input logic                           trial,
+    input logic                           restart,
+    input logic                           pcm_recode,
+    input logic                           verdict_valid,
+    input logic                           verdict_pcm,
+    // Only the type and the flag are checked
+    // verilator lint_off UNUSEDSIGNAL
+    input mb_syntax_t                     mb
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   localparam logic [CTX_INDEX_W-1:0] CTX_LAST_INDEX = CTX_INDEX_W'(CTX_COUNT - 1);
   localparam logic [SUFFIX_K_W-1:0] EG_K_LONG = SUFFIX_K_W'(12);
+  localparam int PCM_WORD_COUNT = 24;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -43,8 +55,9 @@ module pav_ec_cabac_bin_chk
   // Handshakes
   // ---------------------------------------------------------------------------
 
+  // A trial bin is withdrawn when the verdict comes first
   a_bin_hold :
-  assert property (bin_valid && !bin_ready |=> bin_valid && $stable(bin));
+  assert property (bin_valid && !bin_ready && !restart |=> bin_valid && $stable(bin));
 
   a_start_head :
   assert property (mb_start |-> head_valid);
@@ -59,7 +72,9 @@ module pav_ec_cabac_bin_chk
   assert property (slice_done |-> release_slot);
 
   a_read_word :
-  assert property (read_sel |-> read_word < SYNTAX_WORD_INDEX_W'(SYNTAX_WORDS));
+  assert property (read_sel |-> (read_word < SYNTAX_WORD_INDEX_W'(SYNTAX_WORDS)) ||
+                   (pcm_recode && (read_word >= SYNTAX_WORD_INDEX_W'(SYN_PCM0)) &&
+                    (read_word < SYNTAX_WORD_INDEX_W'(SYN_PCM0 + PCM_WORD_COUNT))));
 
   // ---------------------------------------------------------------------------
   // Descriptor queue
@@ -96,7 +111,38 @@ module pav_ec_cabac_bin_chk
 
   a_bin_kind :
   assert property (bin_valid |-> bin.kind inside {BIN_DECISION, BIN_BYPASS, BIN_TERMINATE,
-                                                  BIN_START, BIN_ELEMENT});
+                                                  BIN_START, BIN_ELEMENT, BIN_TRIAL});
+
+  // ---------------------------------------------------------------------------
+  // I_PCM check
+  // ---------------------------------------------------------------------------
+
+  logic decided;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || mb_start) begin
+      decided <= 1'b0;
+    end else if (restart) begin
+      decided <= 1'b1;
+    end
+  end
+
+  // One trial, so one checkpoint, per flagged macroblock
+  a_trial_flagged :
+  assert property (trial |-> mb.pcm_check);
+
+  a_rewind_once :
+  assert property (restart |-> !decided);
+
+  a_verdict_in_trial :
+  assert property (verdict_valid |-> trial);
+
+  // A flagged entry is released only after its verdict
+  a_release_decided :
+  assert property (release_slot && mb.pcm_check |-> decided);
+
+  a_recode_pcm :
+  assert property (pcm_recode |-> mb.mb_type == MB_I_PCM);
 
   a_decision_ctx :
   assert property (bin_valid && (bin.kind == BIN_DECISION) |->
@@ -121,6 +167,24 @@ module pav_ec_cabac_bin_chk
   c_queue_full :
   cover property (push_desc.pass && desc_full);
 
+  // Rewind from each coded type, in I and P slices
+  for (genvar type_index = 0; type_index < 6; type_index++) begin : g_rewind
+    localparam mb_type_e REWOUND_TYPE = (type_index == 0) ? MB_I_4X4 :
+                                        (type_index == 1) ? MB_I_16X16 :
+                                        (type_index == 2) ? MB_P_16X16 :
+                                        (type_index == 3) ? MB_P_16X8 :
+                                        (type_index == 4) ? MB_P_8X16 : MB_P_8X8;
+
+    c_rewind_i :
+    cover property (restart && verdict_pcm && !p_slice && (mb.mb_type == REWOUND_TYPE));
+
+    c_rewind_p :
+    cover property (restart && verdict_pcm && p_slice && (mb.mb_type == REWOUND_TYPE));
+  end
+
+  c_flagged_fits :
+  cover property (restart && !verdict_pcm);
+
 endmodule
 
 bind pav_ec_cabac_bin pav_ec_cabac_bin_chk u_pav_ec_cabac_bin_chk (
@@ -141,5 +205,12 @@ bind pav_ec_cabac_bin pav_ec_cabac_bin_chk u_pav_ec_cabac_bin_chk (
     .bin_valid   (bin_valid),
     .bin_ready   (bin_ready),
     .bin         (bin),
-    .eg_k        (u_emit.eg_k)
+    .eg_k        (u_emit.eg_k),
+    .p_slice     (p_slice),
+    .trial       (trial),
+    .restart     (restart),
+    .pcm_recode  (pcm_recode),
+    .verdict_valid(verdict_valid),
+    .verdict_pcm (verdict_pcm),
+    .mb          (mb)
 );

@@ -233,6 +233,7 @@ module pav_ec_cabac_bin_emit
       bin       <= '0;
     end else if (take) begin
       bin_valid <= 1'b1;
+      bin.trial <= desc.trial;
       if (current == PHASE_PASS) begin
         bin.kind      <= desc.pass_kind;
         bin.value     <= 1'b0;

@@ -18,6 +18,7 @@ module pav_ec_cabac_bin_nbr
     input  logic                                      rst_n,
     // Macroblock start, the context row entry is read for the top neighbour
     input  logic                                      mb_start,
+    input  logic                                      restart,
     // Narrow builds address the context row with the low column bits only
     // verilator lint_off UNUSEDSIGNAL
     input  logic            [           MB_X_W-1:0]   start_x,
@@ -84,7 +85,7 @@ module pav_ec_cabac_bin_nbr
   assign chroma_index = (block >= CR_AC0) ? 2'(block - CR_AC0) : 2'(block - CB_AC0);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || mb_start) begin
+    if (!rst_n || mb_start || restart) begin
       own_luma_dc   <= 1'b0;
       own_luma      <= '0;
       own_chroma_dc <= '0;

@@ -110,6 +110,7 @@ package pav_ec_cabac_bin_pkg;
     logic                                      pass;
     bin_kind_e                                 pass_kind;
     element_t                                  pass_element;
+    logic                                      trial;
   } desc_t;
 
   // ---------------------------------------------------------------------------

@@ -37,6 +37,16 @@ module pav_ec_cabac_chk
     input logic     [OUTSTANDING_W-1:0] outstanding,
     input logic                         arith_busy,
     input logic                         flushed,
+    // I_PCM check
+    input logic                         interval_valid,
+    input logic                         interval_trial,
+    input logic                         advance,
+    input logic     [              8:0] low,
+    input logic                         trial_open,
+    input logic                         trial_end,
+    input logic     [  PCM_COUNT_W-1:0] trial_bound,
+    input logic                         verdict_valid,
+    input logic                         verdict_pcm,
     // Output stage
     input logic                         cmd_push,
     input logic                         cmd_full,
@@ -61,8 +71,9 @@ module pav_ec_cabac_chk
   // Handshakes
   // ---------------------------------------------------------------------------
 
+  // A trial bin is withdrawn when the verdict comes first
   a_bin_hold :
-  assert property (bin_valid && !bin_ready |=> bin_valid && $stable(bin));
+  assert property (bin_valid && !bin_ready && !bin.trial |=> bin_valid && $stable(bin));
 
   a_out_hold :
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_element));
@@ -76,7 +87,10 @@ module pav_ec_cabac_chk
 
   a_bin_kind :
   assert property (bin_valid |-> bin.kind inside {BIN_DECISION, BIN_BYPASS, BIN_TERMINATE,
-                                                  BIN_START, BIN_ELEMENT});
+                                                  BIN_START, BIN_ELEMENT, BIN_TRIAL});
+
+  a_trial_start_marked :
+  assert property (bin_valid && (bin.kind == BIN_TRIAL) |-> bin.trial);
 
   a_slice_qp :
   assert property (init_start |-> slice_qp <= QP_MAX);
@@ -117,6 +131,31 @@ module pav_ec_cabac_chk
   assert property (init_start |-> !arith_busy);
 
   // ---------------------------------------------------------------------------
+  // I_PCM check
+  // ---------------------------------------------------------------------------
+
+  // The checkpoint: a trial bin leaves the coder state as it found it
+  a_trial_keeps_state :
+  assert property (advance && interval_valid && interval_trial |=> $stable(range) && $stable(low));
+
+  a_trial_silent :
+  assert property (advance && interval_valid && interval_trial |=> !resolve_valid);
+
+  // No bin that follows a flagged macroblock's trial is coded before its verdict
+  a_real_after_verdict :
+  assert property (interval_valid && !interval_trial |-> !trial_open);
+
+  a_verdict_in_trial :
+  assert property (verdict_valid |-> trial_open);
+
+  a_one_verdict :
+  assert property (verdict_valid |=> !verdict_valid);
+
+  // A trial that runs to its end uses up the bound from S3 exactly
+  a_bound_used_up :
+  assert property (trial_open && trial_end |-> trial_bound == '0);
+
+  // ---------------------------------------------------------------------------
   // Output stage
   // ---------------------------------------------------------------------------
 
@@ -152,6 +191,15 @@ module pav_ec_cabac_chk
   c_restart_after_flush :
   cover property (resolve_valid && resolve_start && flushed);
 
+  c_verdict_pcm :
+  cover property (verdict_valid && verdict_pcm);
+
+  c_verdict_fits :
+  cover property (verdict_valid && !verdict_pcm && trial_end);
+
+  c_verdict_early_normal :
+  cover property (verdict_valid && !verdict_pcm && !trial_end);
+
 endmodule
 
 bind pav_ec_cabac pav_ec_cabac_chk #(
@@ -182,6 +230,15 @@ bind pav_ec_cabac pav_ec_cabac_chk #(
     .outstanding   (u_arith.outstanding),
     .arith_busy    (u_arith.busy),
     .flushed       (u_arith.flushed),
+    .interval_valid(u_arith.interval_valid),
+    .interval_trial(u_arith.interval_trial),
+    .advance       (advance),
+    .low           (u_arith.low),
+    .trial_open    (u_arith.trial_open),
+    .trial_end     (u_arith.trial_end),
+    .trial_bound   (u_arith.trial_bound),
+    .verdict_valid (verdict_valid),
+    .verdict_pcm   (verdict_pcm),
     .cmd_push      (cmd_push),
     .cmd_full      (cmd_full),
     .emit_partial  (u_out.emit_partial),

@@ -6,6 +6,10 @@
 // The 399 context states are flip-flops. A decision bin reads its state, and
 // the updated state is written back at the edge that moves the bin on, so the
 // next bin reads it in the following cycle without a hazard.
+//
+// Trial bins write a second bank and mark the context dirty, and read the
+// second bank where it is dirty. The first bin after a trial drops the marks,
+// which restores every state the trial changed.
 module pav_ec_cabac_ctx
   import pav_pkg::*;
   import pav_ec_pkg::*;
@@ -21,6 +25,8 @@ module pav_ec_cabac_ctx
     output logic                            init_done,
     // Decision bin in stage 1
     input  logic                            update,
+    input  logic                            trial,
+    input  logic                            trial_over,
     input  logic [    CTX_INDEX_W-1:0]      ctx_index,
     input  logic                            bin_value,
     output logic                            lps,
@@ -32,6 +38,8 @@ module pav_ec_cabac_ctx
   localparam logic [CTX_INDEX_W-1:0] LAST_CTX = CTX_INDEX_W'(CTX_COUNT - 1);
 
   logic        [      CONTEXT_W-1:0] store       [CTX_COUNT];
+  logic        [      CONTEXT_W-1:0] trial_store [CTX_COUNT];
+  logic        [      CTX_COUNT-1:0] dirty;
 
   // ---------------------------------------------------------------------------
   // Initialization sequence
@@ -137,7 +145,7 @@ module pav_ec_cabac_ctx
   always_comb begin
     word = '0;
     if (ctx_index <= LAST_CTX) begin
-      word = store[ctx_index];
+      word = (trial && dirty[ctx_index]) ? trial_store[ctx_index] : store[ctx_index];
     end
   end
 
@@ -168,8 +176,26 @@ module pav_ec_cabac_ctx
   always_ff @(posedge clk) begin
     if (write_valid) begin
       store[write_index] <= init_word;
-    end else if (update) begin
+    end else if (update && !trial) begin
       store[ctx_index] <= next_word;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update && trial) begin
+      trial_store[ctx_index] <= next_word;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Trial marks
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || init_start || trial_over) begin
+      dirty <= '0;
+    end else if (update && trial && (ctx_index <= LAST_CTX)) begin
+      dirty[ctx_index] <= 1'b1;
     end
   end
 

@@ -95,13 +95,18 @@ package pav_ec_pkg;
   localparam int CTX_INIT_TYPE_W = 2;
   localparam logic [CTX_INDEX_W-1:0] CTX_TERMINATE = CTX_INDEX_W'(276);
 
+  // I_PCM check of flagged macroblocks
+  localparam int PCM_COUNT_W = 16;
+  localparam logic [PCM_COUNT_W-1:0] PCM_LIMIT_CAP = PCM_COUNT_W'(pav_pkg::IPCM_LIMIT_CABAC_CAP);
+
   // Binarizer to arithmetic coder, in bitstream order
   typedef enum logic [2:0] {
     BIN_DECISION  = 3'd0,  // context-coded with ctx_index
     BIN_BYPASS    = 3'd1,
     BIN_TERMINATE = 3'd2,  // value 1 flushes the coder
     BIN_START     = 3'd3,  // coder initialization at the slice data and after pcm samples
-    BIN_ELEMENT   = 3'd4   // element passed through once the coder output before it is out
+    BIN_ELEMENT   = 3'd4,  // element passed through once the coder output before it is out
+    BIN_TRIAL     = 3'd5   // trial of a flagged macroblock starts, element value holds its bound
   } bin_kind_e;
 
   typedef struct packed {
@@ -109,6 +114,7 @@ package pav_ec_pkg;
     logic                   value;
     logic [CTX_INDEX_W-1:0] ctx_index;
     element_t               element;
+    logic                   trial;      // coded with every output held back
   } bin_t;
 
   // ---------------------------------------------------------------------------
