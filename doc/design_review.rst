@@ -251,8 +251,9 @@ The findings are listed in the following table.
        noise macroblock flagged and fitting. The model at the bound gave no
        I_PCM macroblock in the CABAC 640x360 rotation at QP 26, so that
        sequence shows no change. test-model-ffmpeg-cabac decodes the model's
-       rewinds, and the group ipcm of make test-top-streams runs them on
-       the design (test plan, section 3.5.1).
+       rewinds, and the five cases of make test-top-ipcm-group pass on the
+       design, bit exact with the model and decoded by ffmpeg (test plan,
+       section 3.5.1).
    * - R18
      - A hard per-picture limit from the 5% band, using the frame bit
        limit's reserve, lifted every P picture of a low-rate 320x240 CBR
@@ -276,7 +277,8 @@ The findings are listed in the following table.
        interface specification, IPCM_LIMIT).
      - cabac_ipcm_ring_256 of make test-top-ipcm-group codes ipcmmix_128x96
        at QP 0 into a 256-byte ring, with flagged macroblocks that turn
-       I_PCM and flagged macroblocks that fit in the IDR and P pictures.
+       I_PCM and flagged macroblocks that fit in the IDR and P pictures. It
+       passes on the design.
    * - R20
      - The entry of the last macroblock of a row was written when S3
        finished it. An inter macroblock there that turned I_PCM left an
@@ -287,7 +289,8 @@ The findings are listed in the following table.
        releases the S1 interlock (encoder specification, section 7.5).
      - cabac_ipcm_rewind_qp0 of make test-top-ipcm-group needs
        rewind_last_column_above_inter: a rewound inter coding in the last
-       column of a P picture with inter macroblocks below.
+       column of a P picture with inter macroblocks below. It passes on the
+       design.
    * - R21
      - A saved state without the slice bin count kept the discarded bins,
        so too many cabac_zero_words followed at QP 0. Left-neighbour fields
@@ -298,7 +301,8 @@ The findings are listed in the following table.
        changes, listed in encoder specification section 7.5.
      - cabac_ipcm_zero_words_qp0 (rewinds in pictures with 6, 198 and 408
        cabac_zero_words on the model) and cabac_ipcm_rewind_qp0
-       (rewind_after_i4x4, rewind_after_skip) of make test-top-ipcm-group.
+       (rewind_after_i4x4, rewind_after_skip) of make test-top-ipcm-group
+       pass on the design.
    * - R22
      - Waiting in S3 for a verdict at the end of each flagged macroblock
        costs its whole coding, and most flagged macroblocks fit, so about

@@ -696,6 +696,12 @@ rewind_last_column_above_inter  a rewound inter coding in the last column of a P
 rewind_zero_words               a picture with rewinds and cabac_zero_words
 =============================== ==============================================================
 
+The harness counts a job as hung after 20,000 cycles plus 3,000 per
+macroblock. For these cases and cabac_ipcm_bound_qp0 it allows 12,000 per
+macroblock, because CABAC codes one bin per cycle and their noise
+macroblocks have several thousand bins, which a flagged macroblock codes
+before its verdict.
+
 An early normal verdict is not visible at the ports, because it changes only
 when the next macroblock starts and never the stream, so it has no top-level
 cover point. It is left to the testbench of the entropy coder.

@@ -109,7 +109,8 @@ void StreamRunner::program_ring() {
 
 uint64_t StreamRunner::frame_budget(size_t job) const {
   uint64_t macroblocks = uint64_t((case_.jobs[job].width + 15) / 16) * ((case_.jobs[job].height + 15) / 16);
-  return kFrameCycleBase + kCyclesPerMacroblock * macroblocks;
+  uint64_t per_macroblock = case_.macroblock_cycles != 0 ? case_.macroblock_cycles : kCyclesPerMacroblock;
+  return kFrameCycleBase + per_macroblock * macroblocks;
 }
 
 // -----------------------------------------------------------------------------

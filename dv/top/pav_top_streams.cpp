@@ -215,6 +215,7 @@ std::vector<JobSpec> with_limit(std::vector<JobSpec> jobs, uint32_t limit) {
 }
 
 void add_ipcm_cases(std::vector<StreamCase>& cases) {
+  const size_t first = cases.size();
   const uint32_t       lossless = qp(0, 0, 0, 51);
   std::vector<JobSpec> mix      = with_cabac(with_qp(sequence_jobs("ipcmmix_128x96", 3), lossless));
 
@@ -255,6 +256,9 @@ void add_ipcm_cases(std::vector<StreamCase>& cases) {
   cbr.needs.ipcm_cover = {"rewind_idr_i4x4", "rewind_p_inter"};
   cbr.rate.buffer      = true;
   cases.push_back(cbr);
+
+  // The noise macroblocks code several thousand bins each, at one per cycle
+  for (size_t index = first; index < cases.size(); ++index) cases[index].macroblock_cycles = 12000;
 }
 
 // -----------------------------------------------------------------------------
@@ -300,6 +304,7 @@ void add_cabac_cases(std::vector<StreamCase>& cases) {
   StreamCase bound = make_case("cabac_ipcm_bound_qp0", "cabac",
                                with_cabac(with_qp(sequence_jobs("pcmpatch_128x96", 2), qp(0, 0, 0, 51))));
   bound.needs.ipcm_cabac_only = true;
+  bound.macroblock_cycles     = 12000;
   cases.push_back(bound);
 
   StreamCase wrap = make_case("cabac_ring_wrap_small", "cabac", with_cabac(sequence_jobs("pan_302x170", 4)));

@@ -117,6 +117,9 @@ struct StreamCase {
   unsigned stall_percent    = 10;
   bool     late_ring_read   = false;  // drain the ring only once the writer has stalled
   bool     timing_sweep     = false;  // code again at other memory timings, same bytes
+  // Cycles allowed per macroblock before a job counts as hung, 0 for the
+  // default. CABAC codes one bin per cycle, so QP 0 pictures need more.
+  uint64_t macroblock_cycles = 0;
 };
 
 // Every sequence case of the top level, in groups "stream" (sizes and
