@@ -606,6 +606,8 @@ module pav_ctrl_tb;
   end
 
   // Interlock rules of the pipeline, from the unit done counts
+  int ec_before_s3;
+
   function automatic int min2(input int a, input int b);
     return (a < b) ? a : b;
   endfunction
@@ -654,6 +656,12 @@ module pav_ctrl_tb;
             U_MD, U_MC, U_TQ: begin
               if (n >= s2) fail("S3 before S2");
               if (n > s4 + 1) fail("S3 before S4 released n-2");
+            end
+            // The entropy coder needs the transform's commit only, because
+            // mode decision holds S3 done until the coder's verdict
+            U_EC: begin
+              if (n >= unit_dones[U_TQ]) fail("entropy coding before the transform committed");
+              if (n >= s3) ec_before_s3++;
             end
             default: begin
               if (n >= s3) fail("S4 before S3");
@@ -1009,7 +1017,8 @@ module pav_ctrl_tb;
     frames_started = 0;
     frames_ended   = 0;
     write_reg(A_CTRL, 32'h1);
-    for (int i = 0; i < 8; i++) begin
+    ec_before_s3 = 0;
+    for (int i = 0; i < 9; i++) begin
       set_latencies((i % 2 == 0) ? 40 : 4);
       if (i == 3) begin
         unit_latency[U_EC]  = 60;
@@ -1044,12 +1053,21 @@ module pav_ctrl_tb;
         job.width  = MAX_WIDTH;
         job.height = 32;
       end
+      // Mode decision waits long after the transform's commit, as for the
+      // verdict of a flagged macroblock, and the entropy coder starts meanwhile
+      if (i == 8) begin
+        unit_latency[U_MD] = 120;
+        unit_latency[U_TQ] = 2;
+        unit_latency[U_EC] = 8;
+      end
       job.src_stride = ((job.width + 63) / 64) * 64;
       job.pic_stride = ((job.width + 15 + 63) / 64) * 64;
       push_job(job);
       wait_frames_ended(i + 1, 2_000_000);
       pop_and_check_record();
     end
+    if (ec_before_s3 == 0) fail("entropy coder never started ahead of S3 done");
+    $display("  entropy coder starts ahead of S3 done: %0d", ec_before_s3);
   endtask
 
   // Throughput with every unit at a fixed latency

@@ -67,6 +67,7 @@ module pav_dbk_tb;
   pav_frame_if frame ();
   pav_stage_if stage ();
   pav_recon_if recon ();
+  pav_verdict_if verdict ();
   pav_axi_wr_if #(.DATA_W(DATA_W)) wr ();
 
   pav_dbk #(
@@ -77,8 +78,9 @@ module pav_dbk_tb;
       .rst_n(rst_n),
       .frame(frame),
       .stage(stage),
-      .recon(recon),
-      .wr   (wr)
+      .recon  (recon),
+      .verdict(verdict),
+      .wr     (wr)
   );
 
   int errors;
@@ -366,6 +368,13 @@ module pav_dbk_tb;
   byte unsigned        cb_ref     [CHROMA_MAX];
   byte unsigned        cr_ref     [CHROMA_MAX];
   int                  mb_flags   [   MAX_MBS];
+  // CABAC I_PCM check: the flagged entry carries the coded type, and the
+  // verdict may turn it into I_PCM, which the reference sees as the final type
+  bit                  mb_check   [   MAX_MBS];
+  bit                  mb_verdict [   MAX_MBS];
+  int                  mb_coded   [   MAX_MBS];
+  int                  verdicts_pcm;
+  int                  verdicts_normal;
   int                  mb_qp      [   MAX_MBS];
   int                  mb_nonzero [   MAX_MBS];
   int                  mb_vectors [MAX_MBS*32];
@@ -429,6 +438,10 @@ module pav_dbk_tb;
       mb_flags[mb] = 0;
       if ($urandom_range(99) < tc.pcm_percent) mb_flags[mb] = 3;
       else if ($urandom_range(99) < tc.intra_percent) mb_flags[mb] = 1;
+      mb_coded[mb]   = mb_flags[mb];
+      mb_check[mb]   = (mb_flags[mb] != 3) && ($urandom_range(99) < tc.pcm_percent);
+      mb_verdict[mb] = mb_check[mb] && ($urandom_range(1) == 0);
+      if (mb_verdict[mb]) mb_flags[mb] = 3;
       mb_qp[mb]      = tc.qp_low + $urandom_range(tc.qp_high - tc.qp_low);
       mb_nonzero[mb] = ($urandom_range(3) == 0) ? 0 : $urandom_range(32'hffff);
       base_mv_x      = signed_range(40);
@@ -503,8 +516,9 @@ module pav_dbk_tb;
     info.pos.x     = MB_X_W'(mb_x);
     info.pos.y     = MB_Y_W'(mb_y);
     info.pos.index = MB_INDEX_W'(mb);
-    info.intra     = mb_flags[mb][0];
-    info.pcm       = mb_flags[mb][1];
+    info.intra     = mb_coded[mb][0];
+    info.pcm       = mb_coded[mb][1];
+    info.pcm_check = mb_check[mb];
     info.qp        = QP_W'(mb_qp[mb]);
     info.nonzero   = 16'(mb_nonzero[mb]);
     for (int block = 0; block < 16; block++) begin
@@ -517,6 +531,18 @@ module pav_dbk_tb;
     @(negedge clk);
     recon.info_valid = 1'b0;
     recon.info       = 'x;
+
+    // The verdict comes before deblocking may start the macroblock
+    if (mb_check[mb] && !aborting) begin
+      repeat ($urandom_range(6)) @(negedge clk);
+      verdict.valid = 1'b1;
+      verdict.index = MB_INDEX_W'(mb);
+      verdict.pcm   = mb_verdict[mb];
+      @(negedge clk);
+      verdict.valid = 1'b0;
+      if (mb_verdict[mb]) verdicts_pcm++;
+      else verdicts_normal++;
+    end
   endtask
 
   task automatic producer(input case_t tc);
@@ -844,6 +870,12 @@ module pav_dbk_tb;
     recon.row          = '0;
     recon.data         = '0;
     recon.info         = '0;
+    verdict.valid      = 1'b0;
+    verdict.pending    = 1'b0;
+    verdict.index      = '0;
+    verdict.pcm        = 1'b0;
+    verdicts_pcm       = 0;
+    verdicts_normal    = 0;
     repeat (20) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
@@ -900,6 +932,8 @@ module pav_dbk_tb;
     if (cover_unfiltered == 0) fail("every line filtered");
     if (cover_single == 0) fail("no right edge burst of one macroblock");
     if (cover_output_wait == 0) fail("output interlock never waited");
+    if (verdicts_pcm == 0 || verdicts_normal == 0) fail("no flagged entry with both verdicts");
+    $display("flagged entries: verdict I_PCM %0d, normal %0d", verdicts_pcm, verdicts_normal);
     $display("single bursts %0d, output waits %0d, clock enabled %0d of %0d cycles", cover_single,
              cover_output_wait, gate_cycles, all_cycles);
     $display(

@@ -24,7 +24,8 @@ module pav_tq_modes_flat #(
     output logic [     pav_pkg::BLOCKS_4X4-1:0][2:0] rem_modes,
     output logic [                         6:0]      mode_bits,
     input  logic                                     mb_end,
-    input  logic                                     mb_intra4
+    input  logic                                     mb_intra4,
+    input  logic                                     pcm_verdict
 );
 
   pav_mode_rd_if top_modes ();
@@ -50,8 +51,9 @@ module pav_tq_modes_flat #(
       .prev_flags(prev_flags),
       .rem_modes (rem_modes),
       .mode_bits (mode_bits),
-      .mb_end    (mb_end),
-      .mb_intra4 (mb_intra4)
+      .mb_end     (mb_end),
+      .mb_intra4  (mb_intra4),
+      .pcm_verdict(pcm_verdict)
   );
 
 endmodule

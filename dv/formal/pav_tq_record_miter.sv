@@ -13,6 +13,8 @@ module pav_tq_record_miter
     input logic                                          abort,
     input logic                                          frame_start,
     input logic                 [              QP_W-1:0] frame_qp,
+    input logic                                          cabac,
+    input logic                                          pcm_verdict,
     input pav_pkg::mb_pos_t                              mb,
     input logic                                          recon_slot,
     input pav_pkg::mb_decision_t                         decided,
@@ -79,6 +81,7 @@ module pav_tq_record_miter
       .abort            (abort),
       .frame_start      (frame_start),
       .frame_qp         (frame_qp),
+      .cabac            (cabac),
       .mb               (mb),
       .recon_slot       (recon_slot),
       .decided          (decided),
@@ -86,6 +89,7 @@ module pav_tq_record_miter
       .is_intra         (is_intra),
       .prev_flags       (prev_flags),
       .rem_modes        (rem_modes),
+      .pcm_verdict      (pcm_verdict),
       .pcm_active       (pcm_active),
       .src_resp_valid   (src_resp_valid),
       .src_resp_data    (src_resp_data),
@@ -123,6 +127,7 @@ module pav_tq_record_miter
       .abort            (abort),
       .frame_start      (frame_start),
       .frame_qp         (frame_qp),
+      .cabac            (cabac),
       .mb               (mb),
       .recon_slot       (recon_slot),
       .decided          (decided),
@@ -130,6 +135,7 @@ module pav_tq_record_miter
       .is_intra         (is_intra),
       .prev_flags       (prev_flags),
       .rem_modes        (rem_modes),
+      .pcm_verdict      (pcm_verdict),
       .pcm_active       (pcm_active),
       .src_resp_valid   (src_resp_valid),
       .src_resp_data    (src_resp_data),
@@ -165,9 +171,10 @@ module pav_tq_record_miter
   // Environment
   // ---------------------------------------------------------------------------
   // The pipeline starts no macroblock between a reset and the first frame
-  // start (one without an abort in the same cycle), so no record is committed
-  // and no length is sampled there. An
-  // I_PCM macroblock takes its 24 source rows in order.
+  // start (one without an abort in the same cycle), so no record is committed,
+  // no length is sampled and no verdict arrives there. An I_PCM macroblock
+  // takes its 24 source rows in order. Both copies power up alike in the
+  // registers that no reset clears.
   logic       started = 1'b0;
   logic       frame_seen = 1'b0;
   logic [4:0] pcm_rows = '0;
@@ -193,6 +200,7 @@ module pav_tq_record_miter
     if (!frame_seen) begin
       assume (!commit);
       assume (!length_sample);
+      assume (!pcm_verdict);
     end
     if (pcm_active) begin
       assume (pcm_rows < 5'(pav_pkg::MB_ROWS));
@@ -208,20 +216,40 @@ module pav_tq_record_miter
       if (frame_seen) begin
         assert (u_design.qp_pred == u_mutant.qp_pred);
       end
+      if (frame_seen) begin
+        assert (u_design.qp_pcm == u_mutant.qp_pcm);
+      end
       assert (u_design.syntax_slot == u_mutant.syntax_slot);
-      assert (u_design.pcm_word_valid == u_mutant.pcm_word_valid);
-      assert (u_design.pcm_second_word == u_mutant.pcm_second_word);
       assert (u_design.out_row_valid == u_mutant.out_row_valid);
-      if (u_design.pcm_word_valid) begin
-        assert (u_design.pcm_word_index == u_mutant.pcm_word_index);
-        assert (u_design.pcm_word_data == u_mutant.pcm_word_data);
+      assert (u_design.out_row == u_mutant.out_row);
+      assert (u_design.out_row_data == u_mutant.out_row_data);
+      assert (u_design.pcm_rows == u_mutant.pcm_rows);
+      assert (u_design.coded_rows == u_mutant.coded_rows);
+      assert (u_design.pcm_cr_pending == u_mutant.pcm_cr_pending);
+      assert (u_design.pcm_cr_index == u_mutant.pcm_cr_index);
+      assert (u_design.pcm_cr_word == u_mutant.pcm_cr_word);
+      assert (u_design.pcm_chroma_even == u_mutant.pcm_chroma_even);
+      assert (u_design.u_pcm_words.count == u_mutant.u_pcm_words.count);
+      assert (u_design.u_pcm_words.read_index == u_mutant.u_pcm_words.read_index);
+      assert (u_design.u_pcm_words.write_index == u_mutant.u_pcm_words.write_index);
+      for (int entry = 0; entry < 4; entry++) begin
+        assert (u_design.u_pcm_words.storage[entry] == u_mutant.u_pcm_words.storage[entry]);
       end
-      if (u_design.pcm_second_word) begin
-        assert (u_design.pcm_word_index == u_mutant.pcm_word_index);
-        assert (u_design.pcm_cr_word == u_mutant.pcm_cr_word);
-      end
-      if (pcm_active && (pcm_rows > 5'd16) && pcm_rows[0]) begin
-        assert (u_design.pcm_chroma_even == u_mutant.pcm_chroma_even);
+    end else begin
+      assume (u_design.out_row_valid == u_mutant.out_row_valid);
+      assume (u_design.pcm_rows == u_mutant.pcm_rows);
+      assume (u_design.coded_rows == u_mutant.coded_rows);
+      assume (u_design.pcm_cr_pending == u_mutant.pcm_cr_pending);
+      assume (u_design.u_pcm_words.count == u_mutant.u_pcm_words.count);
+      assume (u_design.u_pcm_words.read_index == u_mutant.u_pcm_words.read_index);
+      assume (u_design.u_pcm_words.write_index == u_mutant.u_pcm_words.write_index);
+      assume (u_design.out_row == u_mutant.out_row);
+      assume (u_design.out_row_data == u_mutant.out_row_data);
+      assume (u_design.pcm_cr_index == u_mutant.pcm_cr_index);
+      assume (u_design.pcm_cr_word == u_mutant.pcm_cr_word);
+      assume (u_design.pcm_chroma_even == u_mutant.pcm_chroma_even);
+      for (int entry = 0; entry < 4; entry++) begin
+        assume (u_design.u_pcm_words.storage[entry] == u_mutant.u_pcm_words.storage[entry]);
       end
     end
   end

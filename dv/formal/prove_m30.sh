@@ -55,6 +55,7 @@ sources=(
   "$root/rtl/tq/pav_tq_pkg.sv"
   "$root/rtl/if/pav_syntax_if.sv"
   "$root/rtl/if/pav_recon_if.sv"
+  "$root/rtl/lib/pav_fifo.sv"
   "$root/rtl/tq/pav_tq_record.sv"
   "$work/pav_tq_record_mutant.sv"
   "$root/dv/formal/pav_tq_record_miter.sv"

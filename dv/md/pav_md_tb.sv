@@ -156,6 +156,7 @@ module pav_md_tb;
   pav_ime_out_if ime_out ();
   pav_s2_out_if s2_out ();
   pav_decision_if decision ();
+  pav_verdict_if verdict ();
 
   pav_md #(
       .MAX_WIDTH     (MAX_WIDTH),
@@ -168,7 +169,8 @@ module pav_md_tb;
       .skip    (skip),
       .ime_out (ime_out),
       .s2_out  (s2_out),
-      .decision(decision)
+      .decision(decision),
+      .verdict (verdict)
   );
 
   int gate_cycles;
@@ -198,6 +200,12 @@ module pav_md_tb;
   int          type_count        [  TYPES];
   int          sad_fallbacks;
   int          pcm_fallbacks;
+  bit          cabac_mode;
+  int          limit_used;
+  int          flagged_normal;
+  int          flagged_pcm;
+  int          row_end_pcm;
+  int          early_verdicts;
   int          skip_answers;
   int          zero_skips;
   bit          picture_mode;
@@ -429,6 +437,10 @@ module pav_md_tb;
       int            settled_type;
       int            forced_intra16;
       int            base;
+      bit            flagged;
+      bit            verdict_sent;
+      bit            verdict_pcm;
+      int            verdict_at;
       fme_result_t   fme;
       intra_result_t intra;
       mb_decision_t  seen;
@@ -627,14 +639,39 @@ module pav_md_tb;
           $urandom_range(1, 8) : tq_delay + $urandom_range(1, 8);
       report_sent = 1'b0;
       settled = 1'b0;
+      flagged = 1'b0;
+      verdict_sent = 1'b0;
+      verdict_pcm = 1'b0;
+      verdict_at = 0;
       if (dut.skip_allowed != skip_allowed) begin
         fail($sformatf(
              "macroblock %0d skip_allowed %0d, expected %0d", n, dut.skip_allowed, skip_allowed));
       end
-      for (int step = 0; !settled || step <= mc_delay || step <= tq_delay; step++) begin
+      for (int step = 0; !settled || step <= mc_delay || step <= tq_delay ||
+           (flagged && !verdict_sent); step++) begin
         if (step > WAIT_LIMIT) begin
           fail($sformatf("macroblock %0d never settled", n));
           break;
+        end
+
+        // The entropy coder's verdict on a flagged macroblock, sometimes before
+        // mode decision waits for it
+        verdict.valid = 1'b0;
+        if (flagged && !verdict_sent && stage.done) begin
+          fail($sformatf("macroblock %0d done before its verdict", n));
+        end
+        if (flagged && !verdict_sent && step >= verdict_at) begin
+          verdict_sent  = 1'b1;
+          verdict_pcm   = ($urandom_range(0, 1) == 0);
+          verdict.valid = 1'b1;
+          verdict.index = MB_INDEX_W'(n);
+          verdict.pcm   = verdict_pcm;
+          verdict.pending = 1'b1;
+          if (verdict_pcm) flagged_pcm++;
+          else flagged_normal++;
+          if (!dut.verdict_wait) early_verdicts++;
+        end else begin
+          verdict.pending = flagged && !verdict_sent;
         end
 
         // Answer to an earlier report
@@ -642,7 +679,7 @@ module pav_md_tb;
           if (!report_sent) fail($sformatf("macroblock %0d answer without report", n));
           if (expect_sad) begin
             settled_type = sad_pass ? int'(MB_P_SKIP) : int'(MB_P_16X16);
-            check_redecision(n, settled_type, seen);
+            check_redecision(n, settled_type, seen, 1'b0, 0);
             expect_sad  = 1'b0;
             report_sent = 1'b0;
             report_at   = step + $urandom_range(1, 8);
@@ -652,16 +689,19 @@ module pav_md_tb;
               sad_fallbacks++;
             end
           end else begin
-            if (forced_intra16 != 0 && length > int'(frame.cfg.coding.ipcm_limit)) begin
+            if (forced_intra16 != 0 && length > limit_used) begin
               forced_over_limit++;
-            end else if (length > int'(frame.cfg.coding.ipcm_limit)) begin
+            end else if (length > limit_used && cabac_mode) begin
+              flagged    = 1'b1;
+              verdict_at = step + $urandom_range(0, 1) * $urandom_range(1, 40);
+            end else if (length > limit_used) begin
               settled_type = int'(MB_I_PCM);
               pcm_fallbacks++;
             end else if (length == 0) begin
               settled_type = int'(MB_P_SKIP);
               zero_skips++;
             end
-            check_redecision(n, settled_type, seen);
+            check_redecision(n, settled_type, seen, flagged, length);
             settled = 1'b1;
           end
         end
@@ -714,8 +754,8 @@ module pav_md_tb;
                 0, 4
             ))
               0: length = skip_allowed ? 0 : 1;
-              1: length = int'(frame.cfg.coding.ipcm_limit);
-              2: length = int'(frame.cfg.coding.ipcm_limit) + 1;
+              1: length = limit_used;
+              2: length = limit_used + 1;
               default: length = $urandom_range(1, 4000);
             endcase
             if (picture_mode) length = records[n][REC_BITS];
@@ -729,6 +769,8 @@ module pav_md_tb;
       decision.tq_taken       = 1'b0;
       decision.skip_sad_valid = 1'b0;
       decision.length_valid   = 1'b0;
+      verdict.valid           = 1'b0;
+      verdict.pending         = 1'b0;
       waited                  = 0;
       while (!stage.done && waited < WAIT_LIMIT) begin
         @(negedge clk);
@@ -736,6 +778,11 @@ module pav_md_tb;
       end
       if (waited >= WAIT_LIMIT) fail($sformatf("no stage done for macroblock %0d", n));
 
+      // An I_PCM verdict makes the macroblock I_PCM for every later predictor
+      if (flagged && verdict_pcm) begin
+        settled_type = int'(MB_I_PCM);
+        if (column == width_mbs - 1 && row < height_mbs - 1 && p_picture) row_end_pcm++;
+      end
       final_intra = (settled_type == int'(MB_I_16X16)) || (settled_type == int'(MB_I_4X4)) ||
           (settled_type == int'(MB_I_PCM));
       if (picture_mode) begin
@@ -773,10 +820,13 @@ module pav_md_tb;
     end
   endtask
 
-  task automatic check_redecision(input int n, input int settled_type, input mb_decision_t seen);
+  task automatic check_redecision(input int n, input int settled_type, input mb_decision_t seen,
+                                  input bit check, input int bound);
     mb_decision_t expected;
-    expected         = seen;
-    expected.mb_type = mb_type_e'(settled_type);
+    expected           = seen;
+    expected.mb_type   = mb_type_e'(settled_type);
+    expected.pcm_check = check;
+    expected.pcm_bound = check ? 16'(bound) : '0;
     if (settled_type == int'(MB_I_PCM)) begin
       expected.vectors = '0;
       expected.intra   = 1'b1;
@@ -865,6 +915,8 @@ module pav_md_tb;
     frame.cfg.coding.skip_threshold        = SAD_W'(threshold);
     frame.cfg.coding.skip_threshold_chroma = SAD_W'(threshold_chroma);
     frame.cfg.coding.ipcm_limit            = 16'(limit);
+    frame.cfg.coding.entropy_mode          = cabac_mode ? ENTROPY_CABAC : ENTROPY_CAVLC;
+    limit_used = (cabac_mode && limit > IPCM_LIMIT_CABAC_CAP) ? IPCM_LIMIT_CABAC_CAP : limit;
     frame.frame_start                      = 1'b1;
     frame.frame_active                     = 1'b1;
     @(negedge clk);
@@ -1030,6 +1082,10 @@ module pav_md_tb;
     decision.skip_sad_luma  = '0;
     decision.skip_sad_cb    = '0;
     decision.skip_sad_cr    = '0;
+    verdict.valid           = 1'b0;
+    verdict.pending         = 1'b0;
+    verdict.index           = '0;
+    verdict.pcm             = 1'b0;
     ime_out.entry[0]        = '0;
     ime_out.entry[1]        = '0;
     s2_out.fme[0]           = '0;
@@ -1049,8 +1105,13 @@ module pav_md_tb;
       p_picture = (picture % 5 != 0) && !aborted;
       abort_mb = (picture % ABORT_PERIOD == ABORT_PERIOD - 1) ? $urandom_range(0, mb_count - 1) :
           -1;
-      run_frame($urandom_range(1, 1000), $urandom_range(20, 300), $urandom_range(200, 3200));
+      // Every third picture under CABAC, some with a limit above the cap
+      cabac_mode = (picture % 3 == 1);
+      run_frame($urandom_range(1, 1000), $urandom_range(20, 300),
+                (cabac_mode && picture % 2 == 0) ? $urandom_range(3201, 9000) :
+                $urandom_range(200, 3200));
     end
+    cabac_mode = 1'b0;
 
     // Column refresh, with macroblocks forced by rate control
     refresh_mode = 1'b1;
@@ -1130,6 +1191,11 @@ module pav_md_tb;
         early_aborts == 0) begin
       fail("a fallback or an abort never occurred");
     end
+    if (flagged_normal == 0 || flagged_pcm == 0 || row_end_pcm == 0 || early_verdicts == 0) begin
+      fail("no CABAC flagged macroblock with a normal, an I_PCM, an early or a row-end verdict");
+    end
+    $display("CABAC flagged: verdict normal %0d, I_PCM %0d (%0d at a row end), %0d early",
+             flagged_normal, flagged_pcm, row_end_pcm, early_verdicts);
     if (forced_skips == 0 || forced_intra16s == 0 || forced_over_limit == 0) begin
       fail("no forced P_Skip, forced intra 16x16, or forced intra 16x16 over the I_PCM limit");
     end

@@ -22,6 +22,8 @@ module pav_tq_tb;
   localparam int LUMA_SAMPLES = 256;
   localparam int CHROMA_SAMPLES = 64;
   localparam int WORDS = SYNTAX_WORDS;
+  localparam int ALL_WORDS = 1 << SYNTAX_WORD_INDEX_W;
+  localparam int PCM_WORDS = 24;
   localparam int BUDGET = 340;
 
   typedef enum int {
@@ -143,6 +145,7 @@ module pav_tq_tb;
   pav_recon_if recon ();
   pav_syntax_if syntax ();
   pav_mode_rd_if top_modes ();
+  pav_verdict_if verdict ();
 
   pav_tq #(
       .MAX_WIDTH     (MAX_WIDTH),
@@ -158,7 +161,8 @@ module pav_tq_tb;
       .line    (line),
       .top_modes(top_modes),
       .recon   (recon),
-      .syntax  (syntax)
+      .syntax  (syntax),
+      .verdict (verdict)
   );
 
   int errors;
@@ -250,8 +254,8 @@ module pav_tq_tb;
   // ---------------------------------------------------------------------------
   logic       [        ROW_W-1:0] got_rows        [MB_ROWS];
   int                             got_row_count   [MB_ROWS];
-  logic       [SYNTAX_WORD_W-1:0] got_words       [  WORDS];
-  int                             got_word_count  [  WORDS];
+  logic       [SYNTAX_WORD_W-1:0] got_words       [ALL_WORDS];
+  int                             got_word_count  [ALL_WORDS];
   // Vector differences belong to mode decision
   /* verilator lint_off UNUSEDSIGNAL */
   mb_syntax_t                     got_hdr;
@@ -268,7 +272,7 @@ module pav_tq_tb;
 
   task automatic clear_capture();
     for (int row = 0; row < MB_ROWS; row++) got_row_count[row] = 0;
-    for (int word = 0; word < WORDS; word++) got_word_count[word] = 0;
+    for (int word = 0; word < ALL_WORDS; word++) got_word_count[word] = 0;
     got_hdr_count  = 0;
     got_info_count = 0;
     got_length_count = 0;
@@ -306,6 +310,9 @@ module pav_tq_tb;
   // ---------------------------------------------------------------------------
   // Intra line buffer reader of another unit, checked between macroblocks
   // ---------------------------------------------------------------------------
+  // Line buffer and modes are only checked against the models outside the
+  // wait for a verdict, because the models follow the verdict
+  bit               verdict_window;
   logic [ROW_W-1:0] line_luma_model    [PIC_MBS_X];
   logic [ROW_W-1:0] line_chroma_model  [PIC_MBS_X];
   bit               line_known         [PIC_MBS_X];
@@ -321,7 +328,8 @@ module pav_tq_tb;
     end else begin
       line_check_q <= 1'b0;
       if (line.req_valid && line.req_ready) begin
-        line_check_q <= !stage.busy && !stage.start && line_known[int'(line.req_mb_x)];
+        line_check_q <= !stage.busy && !stage.start && line_known[int'(line.req_mb_x)] &&
+            !verdict_window;
         line_x_q     <= int'(line.req_mb_x);
       end
       if (line_check_q) begin
@@ -361,7 +369,8 @@ module pav_tq_tb;
     end else begin
       modes_check_q <= 1'b0;
       if (top_modes.req_valid && top_modes.req_ready) begin
-        modes_check_q <= !stage.busy && !stage.start && modes_known[int'(top_modes.req_mb_x)];
+        modes_check_q <= !stage.busy && !stage.start && modes_known[int'(top_modes.req_mb_x)] &&
+            !verdict_window;
         modes_x_q     <= int'(top_modes.req_mb_x);
       end
       if (modes_check_q) begin
@@ -467,7 +476,11 @@ module pav_tq_tb;
   int lengths_checked;
   int cabac_lengths_checked;
   int cabac_length_max;
-  int cabac_recodes;
+  int cabac_verdicts_normal;
+  int cabac_verdicts_pcm;
+  int cabac_row_end_flagged;
+  int cabac_flagged_intra4;
+  int cabac_flagged_rejected;
   int cabac_last_checked;
   int cabac_intra4_checked;
   int length_zero_seen;
@@ -527,10 +540,17 @@ module pav_tq_tb;
     bit                 avail_top_right;
     bit                 forced;
     bit                 skip_rejected;
+    int                 limit_used;
+    bit                 flagged;
+    bit                 verdict_pcm;
+    int                 qp_pred_before;
 
     // A forced macroblock is intra 16x16 apart from its levels and QP
     forced     = (kind_in == KIND_FORCED);
     skip_rejected = 1'b0;
+    flagged    = 1'b0;
+    verdict_pcm = 1'b0;
+    qp_pred_before = qp_pred;
     kind       = forced ? KIND_INTRA16 : kind_in;
     recoded    = 1'b0;
     coded      = 1'b0;
@@ -782,7 +802,9 @@ module pav_tq_tb;
         if (kind == KIND_INTRA4) cabac_intra4_checked++;
       end
       limit = ($urandom_range(0, 4) == 0) ? $urandom_range(1, expected_length + 40) :
+          (!cavlc && $urandom_range(0, 3) == 0) ? $urandom_range(IPCM_LIMIT_CABAC_CAP + 1, 9000) :
           IPCM_LIMIT_RESET;
+      limit_used = (!cavlc && limit > IPCM_LIMIT_CABAC_CAP) ? IPCM_LIMIT_CABAC_CAP : limit;
       begin
         checks++;
         lengths_checked++;
@@ -802,7 +824,18 @@ module pav_tq_tb;
         decided.mb_type = MB_P_SKIP;
         final_kind = KIND_SKIP;
         length_zero_seen++;
-      end else if (!forced && expected_length > limit) begin
+      end else if (!forced && expected_length > limit_used && !cavlc) begin
+        // Flagged: coded as decided, the verdict comes after the commit
+        decided.pcm_check = 1'b1;
+        decided.pcm_bound = 16'(expected_length);
+        flagged           = 1'b1;
+        verdict_pcm       = ($urandom_range(0, 1) == 0);
+        verdict_window    = 1'b1;
+        final_kind        = verdict_pcm ? KIND_PCM : kind;
+        if (verdict_pcm) cabac_verdicts_pcm++;
+        else cabac_verdicts_normal++;
+        if (mb_x == PIC_MBS_X - 1) cabac_row_end_flagged++;
+      end else if (!forced && expected_length > limit_used) begin
         decided.mb_type = MB_I_PCM;
         decided.vectors = '0;
         decided.intra   = 1'b1;
@@ -811,7 +844,6 @@ module pav_tq_tb;
         final_kind      = KIND_PCM;
         recodes++;
         if (qp == 0 && limit == IPCM_LIMIT_RESET) recodes_qp0++;
-        if (!cavlc) cabac_recodes++;
       end
       decision.redecide_valid <= 1'b1;
       decision.redecision     <= decided;
@@ -912,6 +944,35 @@ module pav_tq_tb;
         fail($sformatf("mb %0d coded flag of word %0d", mb_index, word));
     end
 
+    // PCM samples of the reconstruction under CABAC, for every coded macroblock
+    // that is not forced
+    for (int word = WORDS; word < ALL_WORDS; word++) begin
+      bit written;
+      int pcm;
+      pcm = word - SYN_PCM0;
+      written = !cavlc && !forced && (pcm >= 0) && (pcm < PCM_WORDS) &&
+          (kind == KIND_INTRA16 || kind == KIND_INTER || kind == KIND_INTRA4);
+      checks++;
+      if (got_word_count[word] != int'(written)) begin
+        fail($sformatf("mb %0d word %0d written %0d times", mb_index, word, got_word_count[word]));
+      end else if (written) begin
+        for (int k = 0; k < 16; k++) begin
+          int sample;
+          if (pcm < 16) sample = 16 * pcm + k;
+          else if (pcm < 20) sample = LUMA_SAMPLES + 16 * (pcm - 16) + k;
+          else sample = LUMA_SAMPLES + CHROMA_SAMPLES + 16 * (pcm - 20) + k;
+          if (got_words[word][16*k+:16] !== {8'h00, expected[sample]}) begin
+            fail($sformatf("mb %0d PCM word %0d sample %0d: %0d expected %0d", mb_index, pcm, k,
+                           got_words[word][16*k+:16], expected[sample]));
+          end
+        end
+      end
+    end
+    if (flagged) begin
+      if (kind == KIND_INTRA4) cabac_flagged_intra4++;
+      if (skip_rejected) cabac_flagged_rejected++;
+    end
+
     // Header and side information
     cbp_luma   = 0;
     cbp_chroma = 0;
@@ -997,6 +1058,23 @@ module pav_tq_tb;
       end
       if (got_length_count != int'(coded))
         fail($sformatf("mb %0d length reported %0d times", mb_index, got_length_count));
+      if (got_hdr.pcm_check !== flagged || got_info.pcm_check !== flagged ||
+          int'(got_hdr.pcm_bound) != (flagged ? expected_length : 0))
+        fail($sformatf("mb %0d I_PCM check flag or bound", mb_index));
+    end
+
+    // The entropy coder's verdict, some cycles after the commit. An I_PCM
+    // verdict gives the macroblock QP_Y,PRED and the modes of an I_PCM
+    // neighbour.
+    if (flagged) begin
+      repeat ($urandom_range(0, 12)) @(posedge clk);
+      verdict.valid <= 1'b1;
+      verdict.index <= MB_INDEX_W'(mb_index);
+      verdict.pcm   <= verdict_pcm;
+      @(posedge clk);
+      verdict.valid <= 1'b0;
+      repeat (2) @(posedge clk);
+      if (verdict_pcm) qp_pred = qp_pred_before;
     end
 
     // Expected picture and line buffer model
@@ -1005,8 +1083,9 @@ module pav_tq_tb;
       pic_cb[8*mb_y+k/8][8*mb_x+k%8] = expected[LUMA_SAMPLES+k];
       pic_cr[8*mb_y+k/8][8*mb_x+k%8] = expected[LUMA_SAMPLES+CHROMA_SAMPLES+k];
     end
-    for (int k = 0; k < 4; k++) modes_model[mb_x][k] = 4'((kind == KIND_INTRA4) ? modes4[12+k] : 2);
+    for (int k = 0; k < 4; k++) modes_model[mb_x][k] = 4'((final_kind == KIND_INTRA4) ? modes4[12+k] : 2);
     modes_known[mb_x] = 1'b1;
+    verdict_window    = 1'b0;
     if (mb_x > 0) update_line_model(mb_x - 1, mb_y);
     if (mb_x == PIC_MBS_X - 1) update_line_model(mb_x, mb_y);
     mb_index++;
@@ -1107,6 +1186,8 @@ module pav_tq_tb;
         else if (draw < 75) kind = KIND_INTER;
         else if (draw < 92) kind = KIND_SKIP;
         else kind = KIND_PCM;
+        // Under CABAC only the entropy coder turns a macroblock into I_PCM
+        if (!cavlc && kind == KIND_PCM) kind = KIND_INTRA4;
         if (fast_mode) begin
           qp = $urandom_range(0, 3);
         end else begin
@@ -1148,7 +1229,12 @@ module pav_tq_tb;
     lengths_checked    = 0;
     cabac_lengths_checked = 0;
     cabac_length_max   = 0;
-    cabac_recodes      = 0;
+    cabac_verdicts_normal = 0;
+    cabac_verdicts_pcm = 0;
+    cabac_row_end_flagged = 0;
+    cabac_flagged_intra4 = 0;
+    cabac_flagged_rejected = 0;
+    verdict_window     = 1'b0;
     cabac_last_checked = 0;
     cabac_intra4_checked = 0;
     length_zero_seen   = 0;
@@ -1174,6 +1260,10 @@ module pav_tq_tb;
     decision.decision       = '0;
     decision.redecide_valid = 1'b0;
     decision.redecision     = '0;
+    verdict.valid           = 1'b0;
+    verdict.pending         = 1'b0;
+    verdict.index           = '0;
+    verdict.pcm             = 1'b0;
     qp_seen_intra           = '{default: 0};
     qp_seen_inter           = '{default: 0};
     repeat (5) @(posedge clk);
@@ -1243,7 +1333,9 @@ module pav_tq_tb;
     if (recodes == 0) fail("no macroblock re-coded as I_PCM");
     if (recodes_qp0 == 0) fail("no macroblock at QP 0 over the I_PCM limit");
     if (cabac_lengths_checked == 0) fail("no CABAC length bound checked");
-    if (cabac_recodes == 0) fail("no macroblock re-coded as I_PCM under CABAC");
+    if (cabac_verdicts_normal == 0 || cabac_verdicts_pcm == 0 || cabac_row_end_flagged == 0 ||
+        cabac_flagged_intra4 == 0)
+      fail("no CABAC flagged macroblock with a normal or an I_PCM verdict, at a row end or intra 4x4");
     if (cabac_last_checked == 0) fail("no CABAC bound of a last macroblock checked");
     if (cabac_intra4_checked == 0) fail("no CABAC bound of an intra 4x4 macroblock checked");
     if (resets == 0) fail("no reset in mid-macroblock");
@@ -1263,9 +1355,11 @@ module pav_tq_tb;
              large_levels);
     $display("  lengths checked: %0d, length 0: %0d, re-coded as I_PCM: %0d (%0d at QP 0)",
              lengths_checked, length_zero_seen, recodes, recodes_qp0);
-    $display("  CABAC bounds checked: %0d (last macroblock %0d, intra 4x4 %0d), largest %0d, re-coded as I_PCM: %0d",
-             cabac_lengths_checked, cabac_last_checked, cabac_intra4_checked, cabac_length_max,
-             cabac_recodes);
+    $display("  CABAC bounds checked: %0d (last macroblock %0d, intra 4x4 %0d), largest %0d",
+             cabac_lengths_checked, cabac_last_checked, cabac_intra4_checked, cabac_length_max);
+    $display("  CABAC flagged: verdict normal %0d, I_PCM %0d, at a row end %0d, intra 4x4 %0d, rejected P_Skip %0d",
+             cabac_verdicts_normal, cabac_verdicts_pcm, cabac_row_end_flagged,
+             cabac_flagged_intra4, cabac_flagged_rejected);
     $display("  cycles per macroblock, worst case: intra 16x16 %0d, intra 4x4 %0d, inter %0d, I_PCM re-coding %0d (budget %0d)",
              max_cycles[KIND_INTRA16], max_cycles[KIND_INTRA4], max_cycles[KIND_INTER], max_recode,
              BUDGET);

@@ -310,12 +310,18 @@ module pav_ctrl_chk #(
     ) + 1'b1);
   end
 
-  for (genvar u = U_DBK; u <= U_EC; u++) begin : g_s4
-    a_s4_after_s3 :
-    assert property (@(posedge clk) disable iff (!rst_n) start[u] |-> CMP_W'(mb[u].index) < wide(
-        s3_done
-    ));
-  end
+  a_dbk_after_s3 :
+  assert property (@(posedge clk) disable iff (!rst_n) start[U_DBK] |-> CMP_W'(mb[U_DBK].index) <
+      wide(
+      s3_done
+  ));
+
+  // The entropy coder needs only the committed syntax of the transform
+  a_ec_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) start[U_EC] |-> CMP_W'(mb[U_EC].index) <
+      wide(
+      unit_done[U_TQ]
+  ));
 
   // ---------------------------------------------------------------------------
   // Cover points of the unit test

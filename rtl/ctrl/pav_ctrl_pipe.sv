@@ -91,20 +91,21 @@ module pav_ctrl_pipe (
   // Group state
   // ---------------------------------------------------------------------------
 
-  mb_pos_t                  position   [GROUPS];
-  logic    [MB_INDEX_W-1:0] row_base   [GROUPS];
+  mb_pos_t                  position    [GROUPS];
+  logic    [MB_INDEX_W-1:0] row_base    [GROUPS];
   logic    [    GROUPS-1:0] exhausted;
-  mb_pos_t                  start_mb   [GROUPS];
+  mb_pos_t                  start_mb    [GROUPS];
   logic    [    GROUPS-1:0] start_q;
-  logic    [     UNITS-1:0] pending_q  [GROUPS];
-  logic    [    HOLD_W-1:0] hold_q     [GROUPS];
+  logic    [     UNITS-1:0] pending_q   [GROUPS];
+  logic    [    HOLD_W-1:0] hold_q      [GROUPS];
   logic    [    GROUPS-1:0] ready_q;
   logic    [    GROUPS-1:0] ready;
   logic    [    GROUPS-1:0] issue;
   logic    [    GROUPS-1:0] complete;
-  logic    [   COUNT_W-1:0] done_count [GROUPS];
-  logic    [     CMP_W-1:0] next_mb    [GROUPS];
+  logic    [   COUNT_W-1:0] done_count  [GROUPS];
+  logic    [     CMP_W-1:0] next_mb     [GROUPS];
   logic    [   COUNT_W-1:0] s4_done_q;
+  logic    [   COUNT_W-1:0] committed_q;
   logic    [     CMP_W-1:0] top_need_q;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
@@ -169,6 +170,7 @@ module pav_ctrl_pipe (
   logic [CMP_W-1:0] s3_done;
   logic [CMP_W-1:0] s4_done;
   logic [CMP_W-1:0] ec_done;
+  logic [CMP_W-1:0] committed;
   logic [CMP_W-1:0] width_cmp;
   logic [CMP_W-1:0] top_ahead;
   logic [CMP_W-1:0] top_row_base;
@@ -179,9 +181,21 @@ module pav_ctrl_pipe (
   assign s3_done      = CMP_W'(done_count[G_S3]);
   assign s4_done      = CMP_W'(s4_done_q);
   assign ec_done      = CMP_W'(done_count[G_EC]);
+  assign committed    = CMP_W'(committed_q);
   assign width_cmp    = CMP_W'(width_mbs);
   assign top_ahead    = next_mb[G_S1] + TOP_AHEAD - width_cmp;
   assign top_row_base = CMP_W'(row_base[G_S1]);
+
+  // Macroblocks whose syntax the transform has committed. Under CABAC mode
+  // decision holds the S3 done of a flagged macroblock until the entropy
+  // coder's verdict, so the coder starts on the commit instead.
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_start) begin
+      committed_q <= '0;
+    end else if (stage_tq.done && pending_q[G_S3][U_TQ]) begin
+      committed_q <= committed_q + 1'b1;
+    end
+  end
 
   // S1 of (r, c) needs S3 done with (r-1, c+2), or with row r-1 near its end
   always_ff @(posedge clk) begin
@@ -210,7 +224,7 @@ module pav_ctrl_pipe (
   assign ready[G_S2] = (next_mb[G_S2] < s1_done) && (next_mb[G_S2] <= s3_done + 1'b1);
   assign ready[G_S3] = (next_mb[G_S3] < s2_done) && (next_mb[G_S3] <= s4_done + 1'b1);
   assign ready[G_DBK] = next_mb[G_DBK] < s3_done;
-  assign ready[G_EC] = next_mb[G_EC] < s3_done;
+  assign ready[G_EC] = next_mb[G_EC] < committed;
 
   // ---------------------------------------------------------------------------
   // Stage outputs

@@ -20,6 +20,7 @@ module pav_dbk
           pav_frame_if.unit    frame,
           pav_stage_if.unit    stage,
           pav_recon_if.dbk     recon,
+          pav_verdict_if.unit  verdict,
           pav_axi_wr_if.client wr
 );
 
@@ -84,7 +85,7 @@ module pav_dbk
   logic   writer_quiet;
 
   assign gate_enable = (state != ST_IDLE) || stage.start || recon.row_valid || recon.info_valid ||
-                       !writer_quiet;
+                       verdict.valid || !writer_quiet;
 
   pav_clk_gate u_clk_gate (
       .clk        (clk),
@@ -102,9 +103,16 @@ module pav_dbk
   logic      [IN_ADDR_W-1:0] in_read_addr;
   logic      [    ROW_W-1:0] in_read_data;
 
+  // An I_PCM verdict turns the flagged entry into I_PCM in place. The entry
+  // is not deblocked before its verdict, because the transform's stage done
+  // waits for it, and the next write of the same entry comes later still.
   always_ff @(posedge clk_gated) begin
     if (recon.info_valid) begin
       entry_info[recon.slot] <= recon.info;
+    end
+    if (verdict.valid && verdict.pcm) begin
+      entry_info[verdict.index[0]].intra <= 1'b1;
+      entry_info[verdict.index[0]].pcm   <= 1'b1;
     end
   end
 

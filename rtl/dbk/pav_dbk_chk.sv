@@ -37,7 +37,13 @@ module pav_dbk_chk
     input logic                      out_wait,
     input logic                      writer_quiet,
     input logic                      gate_enable,
-    input logic                      filter_busy
+    input logic                      filter_busy,
+    input logic                      verdict_valid,
+    input logic                      verdict_slot,
+    input logic                      verdict_check,
+    input logic                      verdict_match,
+    input logic                      start_check,
+    input logic                      start_slot
 );
 
   localparam int BEAT_BYTES = DATA_W / 8;
@@ -107,6 +113,27 @@ module pav_dbk_chk
   a_output_after_interlock :
   assert property (out_wait && !out_ready |=> !out_write);
 
+  // ---------------------------------------------------------------------------
+  // CABAC I_PCM verdict
+  // ---------------------------------------------------------------------------
+  logic [1:0] verdict_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      verdict_seen <= '0;
+    end else begin
+      if (info_valid) verdict_seen[recon_slot] <= 1'b0;
+      if (verdict_valid) verdict_seen[verdict_slot] <= 1'b1;
+    end
+  end
+
+  a_verdict_on_flagged_entry :
+  assert property (verdict_valid |-> verdict_check && verdict_match && !(info_valid && recon_slot
+      == verdict_slot));
+
+  a_no_start_before_verdict :
+  assert property (start && start_check |-> verdict_seen[start_slot]);
+
   a_gate_open_while_writing :
   assert property (!writer_quiet || busy |-> gate_enable);
 
@@ -144,5 +171,11 @@ bind pav_dbk pav_dbk_chk #(
     .writer_quiet(writer_quiet),
     .gate_enable(gate_enable),
     .filter_busy  (filter_valid_q || u_filter.s1_valid || u_filter.s2_valid ||
-                   u_filter.s3_valid || wb_valid)
+                   u_filter.s3_valid || wb_valid),
+    .verdict_valid(verdict.valid),
+    .verdict_slot(verdict.index[0]),
+    .verdict_check(entry_info[verdict.index[0]].pcm_check),
+    .verdict_match(entry_info[verdict.index[0]].pos.index == verdict.index),
+    .start_check(entry_info[stage.slot].pcm_check),
+    .start_slot(stage.slot)
 );

@@ -17,7 +17,8 @@ module pav_md
           pav_skip_if.md          skip,
           pav_ime_out_if.consumer ime_out,
           pav_s2_out_if.consumer  s2_out,
-          pav_decision_if.md      decision
+          pav_decision_if.md      decision,
+          pav_verdict_if.unit     verdict
 );
 
   // ---------------------------------------------------------------------------
@@ -31,7 +32,7 @@ module pav_md
 
   assign gate_enable = skip_busy || decide_active || nbr_busy || skip.req_valid || stage.start ||
       frame.abort || decision.mc_taken || decision.tq_taken || decision.skip_sad_valid ||
-      decision.length_valid;
+      decision.length_valid || verdict.valid;
 
   pav_clk_gate u_clk_gate (
       .clk        (clk),
@@ -151,6 +152,12 @@ module pav_md
   end
   // verilator lint_on UNUSEDSIGNAL
   logic report_window;
+  // Read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic verdict_wait;
+  logic [MB_INDEX_W-1:0] current_index;
+  logic [MB_X_W-1:0] current_x;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Quarter-sample limit 4 (16 (c - x) - 22) of the column refresh
   function automatic mv_component_t vector_limit(input logic [REFRESH_LIMIT_W-1:0] limit_x);
@@ -185,7 +192,9 @@ module pav_md
       .skip_threshold       (frame.cfg.coding.skip_threshold),
       .skip_threshold_chroma(frame.cfg.coding.skip_threshold_chroma),
       .ipcm_limit           (frame.cfg.coding.ipcm_limit),
+      .cabac                (frame.cfg.coding.entropy_mode == ENTROPY_CABAC),
       .stage_start          (stage.start),
+      .stage_index          (stage.mb.index),
       .stage_x              (stage.mb.x),
       .stage_top_row        (stage.mb.y == '0),
       .stage_last_in_row    (stage.mb.last_in_row),
@@ -228,6 +237,11 @@ module pav_md
       .skip_sad_cr          (decision.skip_sad_cr),
       .redecide_valid       (decision.redecide_valid),
       .redecision           (redecision_core),
+      .verdict_valid        (verdict.valid),
+      .verdict_pcm          (verdict.pcm),
+      .verdict_wait         (verdict_wait),
+      .current_index        (current_index),
+      .current_x            (current_x),
       .report_window        (report_window),
       .active               (decide_active)
   );

@@ -34,7 +34,16 @@ module pav_md_chk
     input logic         [ 2:0] read_mask,
     input logic         [ 2:0] read_available,
     input logic                restricted,
-    input mv_component_t       vector_limit
+    input mv_component_t       vector_limit,
+    input logic                redecision_check,
+    input logic                wr_valid,
+    input logic [MB_X_W-1:0]   wr_col,
+    input logic [MB_X_W-1:0]   current_x,
+    input logic                verdict_valid,
+    input logic [MB_INDEX_W-1:0] verdict_index,
+    input logic                verdict_pending,
+    input logic [MB_INDEX_W-1:0] current_index,
+    input logic                cabac
 );
 
   localparam int LIMIT_X = 4 * SEARCH_RANGE_X;
@@ -55,6 +64,18 @@ module pav_md_chk
   logic sad_pending;
   logic length_pending;
   logic valid_before;
+  logic awaiting_verdict;
+
+  // From the flag of a macroblock to its verdict
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort_frame) begin
+      awaiting_verdict <= 1'b0;
+    end else if (redecide_valid && redecision_check) begin
+      awaiting_verdict <= 1'b1;
+    end else if (verdict_valid) begin
+      awaiting_verdict <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort_frame) begin
@@ -159,6 +180,25 @@ module pav_md_chk
   assert property (skip_sad_valid || length_valid |-> report_window);
   a_report_pulse :
   assert property (skip_sad_valid || length_valid |=> !skip_sad_valid && !length_valid);
+  a_check_cabac_only :
+  assert property (redecide_valid && redecision_check |-> cabac && redecision_type != MB_I_PCM);
+  a_cabac_never_pcm :
+  assert property (redecide_valid && cabac |-> redecision_type != MB_I_PCM);
+
+  // ---------------------------------------------------------------------------
+  // CABAC I_PCM verdict: nothing that depends on it is released before it
+  // ---------------------------------------------------------------------------
+  a_verdict_expected :
+  assert property (verdict_valid |-> awaiting_verdict && (verdict_index == current_index));
+  a_verdict_pending :
+  assert property (verdict_valid |-> verdict_pending);
+  a_verdict_done :
+  assert property (awaiting_verdict |-> !stage_done);
+  a_verdict_next_decision :
+  assert property (awaiting_verdict |-> !(valid && !valid_before));
+  a_verdict_own_entry :
+  assert property (awaiting_verdict && wr_valid |-> wr_col != current_x);
+
   a_zero_length_skip :
   assert property (length_valid && length_bits == '0 |-> skip_allowed);
 
@@ -211,5 +251,14 @@ bind pav_md pav_md_chk #(
     .read_mask          (read_mask),
     .read_available     ({top_right.available, top.available, top_left.available}),
     .restricted         (entry_restricted),
-    .vector_limit       (entry_vector_limit)
+    .vector_limit       (entry_vector_limit),
+    .redecision_check   (decision.redecision.pcm_check),
+    .wr_valid           (nbr_wr_valid),
+    .wr_col             (nbr_wr_col),
+    .current_x          (current_x),
+    .verdict_valid      (verdict.valid),
+    .verdict_index      (verdict.index),
+    .verdict_pending    (verdict.pending),
+    .current_index      (current_index),
+    .cabac              (frame.cfg.coding.entropy_mode == ENTROPY_CABAC)
 );

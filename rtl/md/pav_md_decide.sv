@@ -13,15 +13,20 @@
 //     prediction, and mode decision answers with one redecide_valid pulse:
 //     P_Skip, which settles the macroblock, or P_L0_16x16 at the same vector.
 //  3. For every other decision, and after a P_L0_16x16 answer of step 2, the
-//     transform pulses length_valid once with the macroblock's CAVLC length.
-//     A P_L0_16x16 decision at the exact skip vector (skip_allowed) whose
-//     coded_block_pattern is 0 is reported with length 0. Mode decision
-//     answers with one redecide_valid pulse, which settles the macroblock:
-//     I_PCM when the length is over the limit and the macroblock is not
-//     forced, P_Skip for length 0, otherwise the decision unchanged.
+//     transform pulses length_valid once with the macroblock's CAVLC length
+//     or CABAC bound. A P_L0_16x16 decision at the exact skip vector
+//     (skip_allowed) whose coded_block_pattern is 0 is reported with length
+//     0. Mode decision answers with one redecide_valid pulse, which settles
+//     the macroblock: P_Skip for length 0, and for a macroblock that is not
+//     forced and is over the limit, I_PCM under CAVLC or the unchanged
+//     decision with pcm_check under CABAC. Otherwise the decision is
+//     unchanged.
 //  4. The redecision stays on its port until the next one. Reports may come
 //     before valid has fallen. Stage done follows the settled decision and
 //     the two line buffer writes, once valid has fallen.
+//  5. A macroblock with pcm_check also waits for the entropy coder's verdict
+//     before its last-column entry and stage done. An I_PCM verdict makes it
+//     intra without vectors for every later predictor.
 module pav_md_decide
   import pav_pkg::*;
   import pav_md_pkg::*;
@@ -33,8 +38,10 @@ module pav_md_decide
     input  logic          [ SAD_W-1:0] skip_threshold,
     input  logic          [ SAD_W-1:0] skip_threshold_chroma,
     input  logic          [      15:0] ipcm_limit,
+    input  logic                       cabac,
     // Stage
     input  logic                       stage_start,
+    input  logic          [MB_INDEX_W-1:0] stage_index,
     input  logic          [MB_X_W-1:0] stage_x,
     input  logic                       stage_top_row,
     input  logic                       stage_last_in_row,
@@ -80,6 +87,12 @@ module pav_md_decide
     input  logic          [ SAD_W-1:0] skip_sad_cr,
     output logic                       redecide_valid,
     output mb_decision_t               redecision,
+    // CABAC I_PCM verdicts
+    input  logic                       verdict_valid,
+    input  logic                       verdict_pcm,
+    output logic                       verdict_wait,
+    output logic          [MB_INDEX_W-1:0] current_index,
+    output logic          [MB_X_W-1:0] current_x,
     output logic                       report_window,
     output logic                       active
 );
@@ -97,6 +110,7 @@ module pav_md_decide
     S_ANSWER_LENGTH,
     S_SETTLE,
     S_WRITE_LEFT,
+    S_VERDICT,
     S_WRITE_LAST
   } state_e;
 
@@ -116,6 +130,7 @@ module pav_md_decide
   localparam int SOURCES = 10;
 
   state_e state;
+  logic [MB_INDEX_W-1:0] mb_index;
   logic [MB_X_W-1:0] mb_x;
   logic last_in_row;
   logic top_ready;
@@ -420,7 +435,16 @@ module pav_md_decide
   logic over_limit;
   logic zero_length;
   logic both_taken;
+  logic flagged;
+  logic verdict_seen;
+  logic verdict_seen_pcm;
+  logic [15:0] limit;
   mb_decision_t formed;
+
+  // The limit under CABAC is capped, which bounds the bytes the entropy coder
+  // holds back for a flagged macroblock
+  assign limit = (cabac && (ipcm_limit > 16'(IPCM_LIMIT_CABAC_CAP))) ?
+      16'(IPCM_LIMIT_CABAC_CAP) : ipcm_limit;
 
   assign both_taken = (mc_seen || mc_taken) && (tq_seen || tq_taken);
 
@@ -517,7 +541,12 @@ module pav_md_decide
         end
         S_WRITE_LEFT: begin
           wr_valid <= p_picture && left_available;
-          state    <= S_WRITE_LAST;
+          state    <= flagged ? S_VERDICT : S_WRITE_LAST;
+        end
+        S_VERDICT: begin
+          if (verdict_seen) begin
+            state <= S_WRITE_LAST;
+          end
         end
         S_WRITE_LAST: begin
           wr_valid   <= p_picture && last_in_row;
@@ -533,6 +562,7 @@ module pav_md_decide
 
   always_ff @(posedge clk) begin
     if (state == S_IDLE && stage_start) begin
+      mb_index    <= stage_index;
       mb_x        <= stage_x;
       last_in_row <= stage_last_in_row;
       slot        <= stage_slot;
@@ -566,7 +596,7 @@ module pav_md_decide
           (skip_sad_cb < skip_threshold_chroma) && (skip_sad_cr < skip_threshold_chroma));
     end
     if (state == S_REPORT && length_valid) begin
-      over_limit  <= !forced_intra16 && (length_bits > ipcm_limit);
+      over_limit  <= !forced_intra16 && (length_bits > limit);
       zero_length <= length_bits == '0;
     end
   end
@@ -599,14 +629,48 @@ module pav_md_decide
       if (zero_length) begin
         redecision.mb_type <= MB_P_SKIP;
       end
-      if (over_limit) begin
+      if (over_limit && cabac) begin
+        redecision.pcm_check <= 1'b1;
+        redecision.pcm_bound <= length_bits;
+      end else if (over_limit) begin
         redecision.mb_type   <= MB_I_PCM;
         redecision.vectors   <= '0;
         redecision.intra     <= 1'b1;
         current_final        <= '{intra: 1'b1, quadrants: '0};
       end
+    end else if (state == S_VERDICT && verdict_seen && verdict_seen_pcm) begin
+      current_final <= '{intra: 1'b1, quadrants: '0};
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // CABAC I_PCM verdict
+  // ---------------------------------------------------------------------------
+  // The verdict can arrive before the sequence reaches S_VERDICT, because the
+  // entropy coder starts the macroblock once the transform has committed it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort_frame) begin
+      flagged          <= 1'b0;
+      verdict_seen     <= 1'b0;
+      verdict_seen_pcm <= 1'b0;
+    end else begin
+      if (state == S_ANSWER_LENGTH) begin
+        flagged <= over_limit && cabac;
+      end else if (state == S_WRITE_LAST) begin
+        flagged <= 1'b0;
+      end
+      if (verdict_valid) begin
+        verdict_seen     <= 1'b1;
+        verdict_seen_pcm <= verdict_pcm;
+      end else if (state == S_VERDICT) begin
+        verdict_seen <= 1'b0;
+      end
+    end
+  end
+
+  assign verdict_wait  = (state == S_VERDICT) && !verdict_seen;
+  assign current_index = mb_index;
+  assign current_x     = mb_x;
 
   // ---------------------------------------------------------------------------
   // Line buffer writes, one macroblock late
@@ -644,7 +708,8 @@ module pav_md_decide
   assign report_window = (state == S_REPORT);
 
   // Waiting on the consumers needs no clock
-  assign active = !((state == S_IDLE) || (state == S_REPORT) || (state == S_SETTLE && valid)) ||
+  assign active = !((state == S_IDLE) || (state == S_REPORT) || (state == S_SETTLE && valid) ||
+      verdict_wait) ||
       redecide_valid || stage_done || wr_valid || nbr_req || cost_busy;
 
 endmodule

@@ -126,6 +126,7 @@ module pav_top #(
   pav_pred_if u_pred_if ();
   pav_recon_if u_recon_if ();
   pav_syntax_if u_syntax_if ();
+  pav_verdict_if u_verdict_if ();
 
   // ---------------------------------------------------------------------------
   // Registers and job control
@@ -306,7 +307,8 @@ module pav_top #(
       .skip    (u_skip_if.md),
       .ime_out (u_ime_out_if.consumer),
       .s2_out  (u_s2_out_if.consumer),
-      .decision(u_decision_if.md)
+      .decision(u_decision_if.md),
+      .verdict (u_verdict_if.unit)
   );
 
   pav_mc #(
@@ -335,7 +337,8 @@ module pav_top #(
       .line     (u_line_if.buffer),
       .top_modes(u_mode_if.buffer),
       .recon    (u_recon_if.tq),
-      .syntax   (u_syntax_if.s3)
+      .syntax   (u_syntax_if.s3),
+      .verdict  (u_verdict_if.unit)
   );
 
   // ---------------------------------------------------------------------------
@@ -346,26 +349,28 @@ module pav_top #(
       .MAX_WIDTH(MAX_WIDTH),
       .DATA_W   (AXI_DATA_WIDTH)
   ) u_dbk (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .frame(u_frame_if.unit),
-      .stage(u_stage_dbk.unit),
-      .recon(u_recon_if.dbk),
-      .wr   (u_wr_recon.client)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .frame  (u_frame_if.unit),
+      .stage  (u_stage_dbk.unit),
+      .recon  (u_recon_if.dbk),
+      .verdict(u_verdict_if.unit),
+      .wr     (u_wr_recon.client)
   );
 
   pav_ec #(
       .MAX_WIDTH(MAX_WIDTH),
       .DATA_W   (AXI_DATA_WIDTH)
   ) u_ec (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .frame (u_frame_if.unit),
-      .stage (u_stage_ec.unit),
-      .syntax(u_syntax_if.ec),
-      .wr    (u_wr_bitstream.client),
-      .ring  (u_ring_if.writer),
-      .rc    (u_rc_if.ec)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .frame  (u_frame_if.unit),
+      .stage  (u_stage_ec.unit),
+      .syntax (u_syntax_if.ec),
+      .verdict(u_verdict_if.ec),
+      .wr     (u_wr_bitstream.client),
+      .ring   (u_ring_if.writer),
+      .rc     (u_rc_if.ec)
   );
 
   // ---------------------------------------------------------------------------

@@ -20,7 +20,8 @@ module pav_tq
           pav_line_rd_if.buffer line,
           pav_mode_rd_if.buffer top_modes,
           pav_recon_if.tq       recon,
-          pav_syntax_if.s3      syntax
+          pav_syntax_if.s3      syntax,
+          pav_verdict_if.unit   verdict
 );
 
   localparam int ROW_W = pav_pkg::ROW_W;
@@ -36,7 +37,8 @@ module pav_tq
   logic gate_enable;
   logic gate_request;
 
-  assign gate_enable = gate_request || stage.start || frame.frame_start || frame.abort;
+  assign gate_enable = gate_request || stage.start || frame.frame_start || frame.abort ||
+      verdict.valid;
 
   pav_clk_gate u_clk_gate (
       .clk        (clk),
@@ -55,6 +57,7 @@ module pav_tq
   pav_pkg::mb_type_e                 dec_type;
   pav_pkg::intra16_mode_e            dec_intra16_mode;
   pav_pkg::chroma_mode_e             dec_chroma_mode;
+  logic                              pcm_verdict;
   logic                   [QP_W-1:0] qp_luma;
   logic                   [QP_W-1:0] qp_chroma;
   qp_split_t                         qp_luma_split;
@@ -73,6 +76,7 @@ module pav_tq
   assign avail_top     = (mb.y != '0);
   assign avail_left    = !mb.first_in_row;
   assign clip_levels   = (frame.cfg.coding.entropy_mode == pav_pkg::ENTROPY_CAVLC);
+  assign pcm_verdict   = verdict.valid && verdict.pcm;
   assign chroma_offset = QP_W'($signed(frame.cfg.coding.chroma_qp_offset));
 
   // ---------------------------------------------------------------------------
@@ -372,6 +376,7 @@ module pav_tq
       .abort            (frame.abort),
       .frame_start      (frame.frame_start),
       .frame_qp         (frame.cfg.frame_qp),
+      .cabac            (!clip_levels),
       .mb               (mb),
       .recon_slot       (recon_slot),
       .decided          (decided),
@@ -379,6 +384,7 @@ module pav_tq
       .is_intra         (is_intra),
       .prev_flags       (prev_flags),
       .rem_modes        (rem_modes),
+      .pcm_verdict      (pcm_verdict),
       .pcm_active       (pcm_active),
       .src_resp_valid   (src.resp_valid),
       .src_resp_data    (src.resp_data),
@@ -453,20 +459,21 @@ module pav_tq
   pav_tq_modes #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_modes (
-      .clk       (clk_gated),
-      .line_clk  (clk),
-      .rst_n     (rst_n),
-      .top_modes (top_modes),
-      .mb_start  (take_decision),
-      .mb_x      (mb.x),
-      .avail_top (avail_top),
-      .avail_left(avail_left),
-      .modes     (decided.intra4_modes),
-      .prev_flags(prev_flags),
-      .rem_modes (rem_modes),
-      .mode_bits (mode_bits),
-      .mb_end    (commit),
-      .mb_intra4 (is_intra4)
+      .clk        (clk_gated),
+      .line_clk   (clk),
+      .rst_n      (rst_n),
+      .top_modes  (top_modes),
+      .mb_start   (take_decision),
+      .mb_x       (mb.x),
+      .avail_top  (avail_top),
+      .avail_left (avail_left),
+      .modes      (decided.intra4_modes),
+      .prev_flags (prev_flags),
+      .rem_modes  (rem_modes),
+      .mode_bits  (mode_bits),
+      .mb_end     (commit),
+      .mb_intra4  (is_intra4),
+      .pcm_verdict(pcm_verdict)
   );
 
   // ---------------------------------------------------------------------------

@@ -69,7 +69,19 @@ module pav_tq_chk #(
     input logic [3:0] loop_mode,
     input logic       loop_left,
     input logic       loop_top,
-    input logic       loop_top_right
+    input logic       loop_top_right,
+
+    // CABAC I_PCM check
+    input logic                               cabac,
+    input logic                               hdr_check,
+    input pav_pkg::mb_type_e                  hdr_type,
+    input logic                               pcm_push,
+    input logic                               pcm_full,
+    input logic                               pcm_cr_pending,
+    input logic                               pcm_row_push,
+    input logic                               verdict_valid,
+    input logic [pav_pkg::MB_INDEX_W-1:0]     verdict_index,
+    input logic [pav_pkg::MB_INDEX_W-1:0]     mb_index
 );
 
   localparam int LIMIT_X = 4 * SEARCH_RANGE_X;
@@ -124,6 +136,15 @@ module pav_tq_chk #(
   a_header_last:      assert property (hdr_valid |-> !coef_valid && !recon_row_valid);
   a_info_with_header: assert property (recon_info_valid == hdr_valid);
   a_word_sources:     assert property (!(dp_word_valid && pcm_word_valid));
+
+  // ---------------------------------------------------------------------------
+  // CABAC I_PCM check
+  // ---------------------------------------------------------------------------
+  a_pcm_room:         assert property (pcm_push |-> !pcm_full);
+  a_pcm_cr_alone:     assert property (pcm_cr_pending |-> !pcm_row_push);
+  a_check_cabac:      assert property (hdr_valid && hdr_check |-> cabac);
+  a_cabac_never_pcm:  assert property (hdr_valid && cabac |-> hdr_type != pav_pkg::MB_I_PCM);
+  a_verdict_idle:     assert property (verdict_valid |-> idle && (verdict_index == mb_index));
 
   // ---------------------------------------------------------------------------
   // Datapath invariants
@@ -237,6 +258,16 @@ bind pav_tq pav_tq_chk #(
   .loop_mode       (u_loop.mode),
   .loop_left       (u_loop.block_left),
   .loop_top        (u_loop.block_top),
-  .loop_top_right  (u_loop.block_top_right)
+  .loop_top_right  (u_loop.block_top_right),
+  .cabac           (!clip_levels),
+  .hdr_check       (syntax.hdr.pcm_check),
+  .hdr_type        (syntax.hdr.mb_type),
+  .pcm_push        (u_record.pcm_push),
+  .pcm_full        (u_record.pcm_full),
+  .pcm_cr_pending  (u_record.pcm_cr_pending),
+  .pcm_row_push    (u_record.pcm_row_valid && ((u_record.out_row < 5'd16) || u_record.out_row[0])),
+  .verdict_valid   (verdict.valid),
+  .verdict_index   (verdict.index),
+  .mb_index        (mb.index)
 );
 // verilog_format: on

@@ -25,9 +25,10 @@ module pav_tq_modes #(
     output logic [pav_pkg::BLOCKS_4X4-1:0][2:0] rem_modes,
     output logic [                    6:0]      mode_bits,
 
-    // Final type at commit
+    // Final type at commit, and an I_PCM verdict on the committed macroblock
     input logic mb_end,
-    input logic mb_intra4
+    input logic mb_intra4,
+    input logic pcm_verdict
 );
 
   localparam int BLOCKS = pav_pkg::BLOCKS_4X4;
@@ -35,11 +36,14 @@ module pav_tq_modes #(
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int ENTRY_W = 16;
   localparam logic [3:0] MODE_DC = 4'd2;
+  localparam logic [ENTRY_W-1:0] ENTRY_DC = {4{MODE_DC}};
 
   // ---------------------------------------------------------------------------
   // Line buffer, writes first, then the transform, then other readers
   // ---------------------------------------------------------------------------
   logic [        ENTRY_W-1:0] bottom_modes;
+  logic                       own_write;
+  logic [        ENTRY_W-1:0] write_modes;
   logic                       own_req;
   logic                       own_read_q;
   logic                       reader_read_q;
@@ -64,11 +68,15 @@ module pav_tq_modes #(
     end
   end
 
-  assign top_modes.req_ready = !mb_end && !own_req;
-  assign ram_sel             = mb_end || own_req || top_modes.req_valid;
+  // An I_PCM verdict rewrites the entry of the macroblock in place, which is
+  // still the current one, with the modes of a non-I_NxN neighbour
+  assign own_write           = mb_end || pcm_verdict;
+  assign write_modes         = pcm_verdict ? ENTRY_DC : bottom_modes;
+  assign top_modes.req_ready = !own_write && !own_req;
+  assign ram_sel             = own_write || own_req || top_modes.req_valid;
 
   always_comb begin
-    if (mb_end || own_req) ram_addr = ADDR_W'(own_mb_x);
+    if (own_write || own_req) ram_addr = ADDR_W'(own_mb_x);
     else ram_addr = ADDR_W'(reader_mb_x);
   end
 
@@ -78,9 +86,9 @@ module pav_tq_modes #(
   ) u_ram (
       .clk  (line_clk),
       .sel  (ram_sel),
-      .write(mb_end),
+      .write(own_write),
       .addr (ram_addr),
-      .wdata(bottom_modes),
+      .wdata(write_modes),
       .wmask('1),
       .rdata(ram_rdata)
   );
@@ -90,7 +98,7 @@ module pav_tq_modes #(
       own_read_q    <= 1'b0;
       reader_read_q <= 1'b0;
     end else begin
-      own_read_q    <= own_req && !mb_end;
+      own_read_q    <= own_req && !own_write;
       reader_read_q <= top_modes.req_valid && top_modes.req_ready;
     end
   end
@@ -113,6 +121,8 @@ module pav_tq_modes #(
   always_ff @(posedge clk) begin
     if (mb_end) begin
       for (int k = 0; k < 4; k++) left_modes[k] <= mb_intra4 ? modes[4*k+3] : MODE_DC;
+    end else if (pcm_verdict) begin
+      for (int k = 0; k < 4; k++) left_modes[k] <= MODE_DC;
     end
   end
 

@@ -11,6 +11,7 @@ module pav_tq_record
     input logic            abort,
     input logic            frame_start,
     input logic [QP_W-1:0] frame_qp,
+    input logic            cabac,
 
     // Macroblock
     input pav_pkg::mb_pos_t      mb,
@@ -26,7 +27,9 @@ module pav_tq_record
     input logic [pav_pkg::BLOCKS_4X4-1:0]      prev_flags,
     input logic [pav_pkg::BLOCKS_4X4-1:0][2:0] rem_modes,
 
-    // Source rows of an I_PCM macroblock
+    // Source rows of an I_PCM macroblock, and the I_PCM verdict on the last
+    // committed one under CABAC
+    input logic                      pcm_verdict,
     input logic                      pcm_active,
     input logic                      src_resp_valid,
     input logic [pav_pkg::ROW_W-1:0] src_resp_data,
@@ -81,58 +84,127 @@ module pav_tq_record
   // ---------------------------------------------------------------------------
   // I_PCM samples
   // ---------------------------------------------------------------------------
-  // Luma rows become words 0 to 15. Chroma rows are interleaved, so two rows
-  // make one Cb word (16 to 19) and one Cr word (20 to 23). The words hold
-  // samples, which are widened to 16-bit lanes on the way out.
-  logic                    pcm_word_valid;
-  logic                    pcm_second_word;
-  logic [WORD_INDEX_W-1:0] pcm_word_index;
-  logic [       ROW_W-1:0] pcm_word_samples;
-  logic [       ROW_W-1:0] pcm_cr_word;
-  logic [      WORD_W-1:0] pcm_word_data;
-  logic [       ROW_W-1:0] pcm_chroma_even;
+  // The samples are the rows as they leave the unit: the source of an I_PCM
+  // macroblock under CAVLC, the reconstruction of every macroblock that is not
+  // forced under CABAC, where the header tells the entropy coder whether a
+  // verdict may need them. Luma rows become words 0 to 15 above the base.
+  // Chroma rows are interleaved, so two rows make one Cb word (16 to 19) and
+  // one Cr word (20 to 23). The words hold samples, which are widened to
+  // 16-bit lanes on the way out.
+  localparam int PCM_ENTRY_W = WORD_INDEX_W + ROW_W;
+  localparam int PCM_DEPTH = 4;
+
   logic                    pcm_resp;
+  logic                    pcm_rows;
+  logic                    coded_rows;
+  logic                    capture_rows;
+  logic                    pcm_row_valid;
+  logic [WORD_INDEX_W-1:0] pcm_base;
+  logic [       ROW_W-1:0] pcm_chroma_even;
+  logic [       ROW_W-1:0] pcm_cb_word;
+  logic [       ROW_W-1:0] pcm_cr_word;
+  logic [WORD_INDEX_W-1:0] pcm_cr_index;
+  logic                    pcm_cr_pending;
+  logic                    pcm_push;
+  logic [ PCM_ENTRY_W-1:0] pcm_push_entry;
+  logic                    pcm_pop;
+  logic [ PCM_ENTRY_W-1:0] pcm_head;
+  logic                    pcm_empty;
+  // The level is unused, and full is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    pcm_full;
+  logic [             2:0] pcm_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [      WORD_W-1:0] pcm_word_data;
+  logic                    pcm_word_valid;
+  logic [ ROW_INDEX_W-1:0] chroma_pair;
 
-  assign pcm_resp = pcm_active && src_resp_valid;
+  assign pcm_resp      = pcm_active && src_resp_valid;
+  assign capture_rows  = cabac && !decided.forced_intra16;
+  assign pcm_base      = cabac ? WORD_INDEX_W'(pav_pkg::SYN_PCM0) : '0;
+  assign pcm_row_valid = out_row_valid && (pcm_rows || (capture_rows && coded_rows));
+  assign chroma_pair   = (out_row - ROW_INDEX_W'(16)) >> 1;
 
-  // A Cr word never meets a response that writes a word, because the
-  // response after an odd chroma row is an even one.
+  // Prediction rows of a P_Skip candidate arrive in any order and are never
+  // the final rows of a flagged macroblock, so only coded rows are captured
   always_ff @(posedge clk) begin
-    if (pcm_second_word) begin
-      pcm_word_samples <= pcm_cr_word;
-      pcm_word_index   <= pcm_word_index + WORD_INDEX_W'(4);
-    end
-    if (pcm_resp) begin
-      if (resp_count < 5'(16)) begin
-        pcm_word_samples <= src_resp_data;
-        pcm_word_index   <= WORD_INDEX_W'(resp_count);
-      end else if (!resp_count[0]) begin
-        pcm_chroma_even <= src_resp_data;
-      end else begin
-        for (int k = 0; k < 8; k++) begin
-          pcm_word_samples[8*k+:8]     <= pcm_chroma_even[16*k+:8];
-          pcm_word_samples[8*(k+8)+:8] <= src_resp_data[16*k+:8];
-          pcm_cr_word[8*k+:8]          <= pcm_chroma_even[16*k+8+:8];
-          pcm_cr_word[8*(k+8)+:8]      <= src_resp_data[16*k+8+:8];
-        end
-        pcm_word_index <= WORD_INDEX_W'(5'd16 + ((resp_count - 5'd17) >> 1));
-      end
+    if (!rst_n || abort) begin
+      pcm_rows   <= 1'b0;
+      coded_rows <= 1'b0;
+    end else begin
+      pcm_rows   <= pcm_resp;
+      coded_rows <= dp_row_valid && !pcm_resp && !copy_active;
     end
   end
 
   always_comb begin
-    for (int k = 0; k < 16; k++) begin
-      pcm_word_data[16*k+:16] = {8'h00, pcm_word_samples[8*k+:8]};
+    for (int k = 0; k < 8; k++) begin
+      pcm_cb_word[8*k+:8]     = pcm_chroma_even[16*k+:8];
+      pcm_cb_word[8*(k+8)+:8] = out_row_data[16*k+:8];
+    end
+  end
+
+  // A Cr word never meets a row that pushes a word, because the row after an
+  // odd chroma row is an even one
+  always_ff @(posedge clk) begin
+    if (pcm_row_valid && (out_row >= ROW_INDEX_W'(16)) && !out_row[0]) begin
+      pcm_chroma_even <= out_row_data;
+    end
+    if (pcm_row_valid && (out_row >= ROW_INDEX_W'(16)) && out_row[0]) begin
+      pcm_cr_index <= pcm_base + WORD_INDEX_W'(20) + WORD_INDEX_W'(chroma_pair);
+      for (int k = 0; k < 8; k++) begin
+        pcm_cr_word[8*k+:8]     <= pcm_chroma_even[16*k+8+:8];
+        pcm_cr_word[8*(k+8)+:8] <= out_row_data[16*k+8+:8];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
-      pcm_word_valid  <= 1'b0;
-      pcm_second_word <= 1'b0;
+      pcm_cr_pending <= 1'b0;
     end else begin
-      pcm_word_valid  <= (pcm_resp && ((resp_count < 5'(16)) || resp_count[0])) || pcm_second_word;
-      pcm_second_word <= pcm_resp && (resp_count >= 5'(16)) && resp_count[0];
+      pcm_cr_pending <= pcm_row_valid && (out_row >= ROW_INDEX_W'(16)) && out_row[0];
+    end
+  end
+
+  always_comb begin
+    pcm_push       = 1'b0;
+    pcm_push_entry = '0;
+    if (pcm_cr_pending) begin
+      pcm_push       = 1'b1;
+      pcm_push_entry = {pcm_cr_index, pcm_cr_word};
+    end else if (pcm_row_valid && (out_row < ROW_INDEX_W'(16))) begin
+      pcm_push       = 1'b1;
+      pcm_push_entry = {pcm_base + WORD_INDEX_W'(out_row), out_row_data};
+    end else if (pcm_row_valid && out_row[0]) begin
+      pcm_push       = 1'b1;
+      pcm_push_entry = {pcm_base + WORD_INDEX_W'(16) + WORD_INDEX_W'(chroma_pair), pcm_cb_word};
+    end
+  end
+
+  // Coefficient words of the datapath take the write port first
+  assign pcm_pop        = !pcm_empty && !dp_word_valid;
+  assign pcm_word_valid = pcm_pop;
+
+  pav_fifo #(
+      .WIDTH(PCM_ENTRY_W),
+      .DEPTH(PCM_DEPTH)
+  ) u_pcm_words (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (abort),
+      .push     (pcm_push),
+      .push_data(pcm_push_entry),
+      .pop      (pcm_pop),
+      .pop_data (pcm_head),
+      .empty    (pcm_empty),
+      .full     (pcm_full),
+      .count    (pcm_count)
+  );
+
+  always_comb begin
+    for (int k = 0; k < 16; k++) begin
+      pcm_word_data[16*k+:16] = {8'h00, pcm_head[8*k+:8]};
     end
   end
 
@@ -160,7 +232,7 @@ module pav_tq_record
     end
   end
 
-  assign quiet           = !out_row_valid && !pcm_word_valid && !pcm_second_word;
+  assign quiet           = !out_row_valid && !pcm_cr_pending && pcm_empty;
 
   assign recon.row_valid = out_row_valid;
   assign recon.slot      = recon_slot;
@@ -223,6 +295,8 @@ module pav_tq_record
     header.qp_delta         = qp_delta;
     header.qp_delta_present = qp_delta_present;
     header.qp               = qp_final;
+    header.pcm_check        = decided.pcm_check;
+    header.pcm_bound        = decided.pcm_check ? decided.pcm_bound : '0;
     if (decided.mb_type == pav_pkg::MB_I_4X4) begin
       header.prev_intra4_flags = prev_flags;
       header.rem_intra4_modes  = rem_modes;
@@ -231,12 +305,13 @@ module pav_tq_record
       header.mvds = decided.mvds;
     end
 
-    info         = '0;
-    info.pos     = mb;
-    info.intra   = is_intra;
-    info.pcm     = (decided.mb_type == pav_pkg::MB_I_PCM);
-    info.qp      = qp_final;
-    info.nonzero = (decided.mb_type == pav_pkg::MB_I_PCM) ? '0 : luma_nonzero;
+    info           = '0;
+    info.pos       = mb;
+    info.intra     = is_intra;
+    info.pcm       = (decided.mb_type == pav_pkg::MB_I_PCM);
+    info.pcm_check = decided.pcm_check;
+    info.qp        = qp_final;
+    info.nonzero   = (decided.mb_type == pav_pkg::MB_I_PCM) ? '0 : luma_nonzero;
     if (!is_intra) begin
       for (int block = 0; block < BLOCK_SIZE; block++) begin
         info.vectors[block] = decided.vectors[{block[3], block[1]}];
@@ -247,23 +322,32 @@ module pav_tq_record
   // ---------------------------------------------------------------------------
   // Commit
   // ---------------------------------------------------------------------------
+  // An I_PCM verdict on the last committed macroblock gives it QP_Y,PRED, which
+  // the next macroblock then predicts from
+  logic [QP_W-1:0] qp_pcm;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       qp_pred     <= '0;
+      qp_pcm      <= '0;
       syntax_slot <= '0;
     end else if (abort) begin
       syntax_slot <= '0;
     end else if (frame_start) begin
       qp_pred <= frame_qp;
+      qp_pcm  <= frame_qp;
     end else if (commit) begin
       qp_pred     <= qp_final;
+      qp_pcm      <= qp_pred;
       syntax_slot <= (syntax_slot == SLOT_W'(pav_pkg::SYNTAX_SLOTS - 1)) ? '0 : syntax_slot + 1'b1;
+    end else if (pcm_verdict) begin
+      qp_pred <= qp_pcm;
     end
   end
 
   assign syntax.coef_valid = dp_word_valid || pcm_word_valid;
   assign syntax.coef_slot = syntax_slot;
-  assign syntax.coef_word = pcm_word_valid ? pcm_word_index : dp_word_index;
+  assign syntax.coef_word = pcm_word_valid ? pcm_head[PCM_ENTRY_W-1-:WORD_INDEX_W] : dp_word_index;
   assign syntax.coef_data = pcm_word_valid ? pcm_word_data : dp_word_data;
   assign syntax.hdr_valid = commit;
   assign syntax.hdr_slot = syntax_slot;
