@@ -33,7 +33,9 @@ test-axi-mem   memory model protocol checks, latency, errors, reset
 test-apb-      APB driver against a small register responder
 driver
 test-ctrl      registers, push rules, queues, status reservation, interlocks,
-               abort, reset in mid-traffic, first-cycle access
+               abort, reset in mid-traffic, first-cycle access, the entropy
+               coder started on the transform's commit while mode decision
+               still holds S3 done
 test-axi       16 outstanding reads out of order, back-pressure, merge
                boundaries, error capture, abort, reset, both widths
 test-wcache    fill across row ends, clamping at all picture edges, stalls on
@@ -58,7 +60,10 @@ test-intra     16x16, chroma and 4x4 modes at every picture edge, all nine 4x4
                and 7 on diagonal stripes
 test-md        decisions with I_NxN against I_16x16 and the inter types in I and
                P pictures, ties, intra 4x4 modes in the decision, skip service,
-               skip and I_PCM re-decision, both ranges, forced P_Skip and
+               skip and I_PCM re-decision, both ranges, CABAC flags against
+               the capped limit with normal and I_PCM verdicts, some before
+               mode decision waits, an I_PCM verdict at a row end read by the
+               skip service of the row below, forced P_Skip and
                forced intra 16x16 (also over the I_PCM limit) and the refresh
                column, pictures coded by the model under CBR with a tight CPB,
                where rate control forces macroblocks, and macroblocks forced
@@ -70,13 +75,16 @@ test-tq        every QP, intra 16x16, intra 4x4 and inter, chroma offsets,
                neighbour counts, skip runs and prediction modes, CABAC length
                bound against the model's bound (also for intra 4x4 and the
                last macroblock of a picture), length 0 at the skip vector,
-               I_PCM re-coding under both entropy modes and at QP 0, the
+               I_PCM re-coding under CAVLC and at QP 0, CABAC flags with the
+               reconstruction as PCM words and both verdicts (QP_Y,PRED and
+               the top-row modes after an I_PCM verdict, also at a row end), the
                intra 4x4 closed loop in all nine modes at every picture edge
                with and without top-right samples, prediction-mode syntax
                with final neighbours, top-row modes port, forced intra 16x16
                (every level 0, mb_qp_delta 0, QP_Y,PRED) under both entropy
                modes, P_Skip SADs with prediction rows in random order
-test-dbk       every bS value and filter path, disable modes, offsets
+test-dbk       every bS value and filter path, disable modes, offsets,
+               flagged CABAC entries with a normal and an I_PCM verdict
 test-ec        every CAVLC table and escape, headers, ring wrap and stall,
                emulation prevention, ``Hd`` of every frame against the
                testbench's own count, once per frame; CABAC frames through the binarizer and
