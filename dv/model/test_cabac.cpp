@@ -428,6 +428,66 @@ void test_engine_round_trip(std::mt19937 &rng) {
 }
 
 // -----------------------------------------------------------------------------
+// Checkpoint and rewind of the I_PCM check
+// -----------------------------------------------------------------------------
+// A discarded run of bins between a checkpoint and its restore must leave no
+// trace: coding the kept bins after the restore gives the bits, states and
+// counts of coding them alone.
+void test_checkpoint(std::mt19937 &rng) {
+  const CabacTables &tables = standard_cabac_tables();
+  for (int trial = 0; trial < 40; trial++) {
+    auto random_bins = [&](int count) {
+      std::vector<CabacBin> bins;
+      for (int k = 0; k < count; k++) {
+        const int choice = int(rng() % 10);
+        const int ctx    = int(rng() % 40);
+        if (choice < 7) {
+          bins.push_back({uint16_t(ctx), BinKind::DECISION, uint8_t((rng() % 8) < 2)});
+        } else if (choice < 9) {
+          bins.push_back({0, BinKind::BYPASS, uint8_t(rng() & 1)});
+        } else {
+          bins.push_back({276, BinKind::TERMINATE, 0});
+        }
+      }
+      return bins;
+    };
+    const std::vector<CabacBin> before    = random_bins(int(rng() % 400));
+    const std::vector<CabacBin> discarded = random_bins(1 + int(rng() % 3000));
+    std::vector<CabacBin>       after     = random_bins(int(rng() % 400));
+    after.push_back({276, BinKind::TERMINATE, 1});
+
+    BitWriter    plain_out;
+    CabacEncoder plain(tables);
+    plain.init_contexts(26, 1);
+    plain.start(plain_out);
+    for (const CabacBin &bin : before) plain.encode(bin);
+    for (const CabacBin &bin : after) plain.encode(bin);
+
+    BitWriter    out;
+    CabacEncoder coder(tables);
+    coder.init_contexts(26, 1);
+    coder.start(out);
+    for (const CabacBin &bin : before) coder.encode(bin);
+    const CabacEncoder::Checkpoint saved = coder.checkpoint();
+    const size_t                   bits  = out.bit_count();
+    for (const CabacBin &bin : discarded) coder.encode(bin);
+    coder.restore(saved);
+    out.truncate(bits);
+    for (const CabacBin &bin : after) coder.encode(bin);
+
+    const std::string name = "checkpoint trial " + std::to_string(trial);
+    check(out.bytes() == plain_out.bytes() && out.bit_count() == plain_out.bit_count(), name + " bits");
+    check_equal(coder.shifts(), plain.shifts(), name + " shifts");
+    check_equal(coder.bins(), plain.bins(), name + " bins");
+    bool states = true;
+    for (int index = 0; index < cabac_context_count; index++)
+      states = states && coder.context(index).state == plain.context(index).state &&
+               coder.context(index).mps == plain.context(index).mps;
+    check(states, name + " context states");
+  }
+}
+
+// -----------------------------------------------------------------------------
 // Binarization and context selection, worked by hand
 // -----------------------------------------------------------------------------
 CabacMacroblock empty_macroblock(MbType type, bool p_slice) {
@@ -1059,7 +1119,7 @@ std::vector<std::pair<int, std::vector<uint8_t>>> nal_units(const std::vector<ui
 }
 
 std::string read_back(const FrameResult &result, const JobConfig &job, const CabacTables &tables,
-                      const Picture &source, int &pcm_count, int &skip_count) {
+                      int &pcm_count, int &skip_count) {
   std::vector<size_t> sizes;
   const auto units = nal_units(result.bytes, sizes);
   size_t slice_unit = units.size();
@@ -1248,7 +1308,7 @@ void test_frames(std::mt19937 &rng) {
       }
       const int         pcm_before  = pcm_total;
       const int         skip_before = skip_total;
-      const std::string problem     = read_back(result, job, *c.tables, source, pcm_total, skip_total);
+      const std::string problem     = read_back(result, job, *c.tables, pcm_total, skip_total);
       check(problem.empty(), std::string(c.name) + " frame " + std::to_string(frame) + ": " + problem);
       std::printf("  %-14s frame %d: %zu bytes, %ld bins, %d zero words, I_PCM %d, P_Skip %d\n", c.name,
                   frame, result.bytes.size(), long(result.cabac_bins), result.cabac_zero_words,
@@ -1428,6 +1488,7 @@ int main() {
   test_standard_tables();
   test_engine_worked();
   test_engine_round_trip(rng);
+  test_checkpoint(rng);
   test_binarization();
   test_zero_words();
   test_frames(rng);
