@@ -663,7 +663,7 @@ module pav_ec_tb;
         if (ec_mb_field(int'(verdict_if.index) - 1, 0) == 6) rewound_after_i4++;
         if (ec_mb_field(int'(verdict_if.index) - 1, 0) == 0) rewound_after_skip++;
       end
-      if (!verdict_if.pcm && !u_dut.u_coder.u_arith.trial_end) verdicts_early++;
+      if (!verdict_if.pcm && (u_dut.u_coder.u_arith.trial_bound != 0)) verdicts_early++;
     end
   end
 

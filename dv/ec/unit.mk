@@ -7,7 +7,8 @@ EC_RUN    := +verilator+rand+reset+2 +verilator+seed+1
 EC_CPP    := -CFLAGS -I$(CURDIR)/dv/model dv/ec/pav_ec_ref.cpp dv/model/pav_cavlc.cpp \
              dv/model/pav_cabac.cpp dv/model/pav_cabac_tables.cpp
 EC_RTL    := -f $(RTL)/pav_sram_models.f -f $(RTL)/pav_common.f -f $(RTL)/pav_ec.f \
-             $(RTL)/ec/pav_ec_chk.sv
+             $(RTL)/ec/pav_ec_chk.sv $(RTL)/lib/pav_fifo_chk.sv $(RTL)/ec/pav_ec_cabac_chk.sv \
+             $(RTL)/ec/pav_ec_cabac_bin_chk.sv
 EC_ENGINE := -DPAV_EC_ENGINE -CFLAGS -I$(CURDIR)/dv/common -f $(RTL)/pav_axi.f \
              -f dv/common/pav_axi_mem_bfm.f
 

@@ -168,19 +168,35 @@ module pav_ec_cabac_bin_chk
   cover property (push_desc.pass && desc_full);
 
   // Rewind from each coded type, in I and P slices
-  for (genvar type_index = 0; type_index < 6; type_index++) begin : g_rewind
-    localparam mb_type_e REWOUND_TYPE = (type_index == 0) ? MB_I_4X4 :
-                                        (type_index == 1) ? MB_I_16X16 :
-                                        (type_index == 2) ? MB_P_16X16 :
-                                        (type_index == 3) ? MB_P_16X8 :
-                                        (type_index == 4) ? MB_P_8X16 : MB_P_8X8;
+  logic rewind_i;
+  logic rewind_p;
 
-    c_rewind_i :
-    cover property (restart && verdict_pcm && !p_slice && (mb.mb_type == REWOUND_TYPE));
+  assign rewind_i = restart && verdict_pcm && !p_slice;
+  assign rewind_p = restart && verdict_pcm && p_slice;
 
-    c_rewind_p :
-    cover property (restart && verdict_pcm && p_slice && (mb.mb_type == REWOUND_TYPE));
-  end
+  c_rewind_i_intra4 :
+  cover property (rewind_i && (mb.mb_type == MB_I_4X4));
+
+  c_rewind_i_intra16 :
+  cover property (rewind_i && (mb.mb_type == MB_I_16X16));
+
+  c_rewind_p_intra4 :
+  cover property (rewind_p && (mb.mb_type == MB_I_4X4));
+
+  c_rewind_p_intra16 :
+  cover property (rewind_p && (mb.mb_type == MB_I_16X16));
+
+  c_rewind_p_16x16 :
+  cover property (rewind_p && (mb.mb_type == MB_P_16X16));
+
+  c_rewind_p_16x8 :
+  cover property (rewind_p && (mb.mb_type == MB_P_16X8));
+
+  c_rewind_p_8x16 :
+  cover property (rewind_p && (mb.mb_type == MB_P_8X16));
+
+  c_rewind_p_8x8 :
+  cover property (rewind_p && (mb.mb_type == MB_P_8X8));
 
   c_flagged_fits :
   cover property (restart && !verdict_pcm);

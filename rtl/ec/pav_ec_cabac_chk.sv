@@ -194,11 +194,12 @@ module pav_ec_cabac_chk
   c_verdict_pcm :
   cover property (verdict_valid && verdict_pcm);
 
-  c_verdict_fits :
-  cover property (verdict_valid && !verdict_pcm && trial_end);
-
+  // A normal verdict before the last bin, and one that needs every bin
   c_verdict_early_normal :
-  cover property (verdict_valid && !verdict_pcm && !trial_end);
+  cover property (verdict_valid && !verdict_pcm && (trial_bound != '0));
+
+  c_verdict_last_bin :
+  cover property (verdict_valid && !verdict_pcm && (trial_bound == '0));
 
 endmodule
 
