@@ -649,12 +649,16 @@ z    a fixed 4x4 tile added once more in every frame, so every 4x4 block
      has the same residual
 ==== ==================================================================
 
-ipcmmix_128x96 has the rows ``rrrtntgt``, ``rrrnntft``, ``rrrmfmmm``,
-``fffmpmmm``, ``ttffffpp`` and ``tnttfftt``. At QP 0 the kinds m, n and g
+ipcmmix_128x96 has the rows ``rrrtntgt``, ``rrrnntft``, ``rrrmpmmm``,
+``fffmffmm``, ``ttffffpp`` and ``tnttfftt``. At QP 0 the kinds m, n and g
 are rewound, from inter codings in the P pictures and from intra 4x4 and
 intra 16x16 codings in the IDR picture. Some plane macroblocks are intra
 16x16 with 1,900 to 3,200 shifts, in the IDR and in the P pictures. The m
-block reaches the last column with p macroblocks below it.
+block reaches the last column with p macroblocks below it. The flat
+macroblock in row 3, column 4 has a rewound inter macroblock to its left, a
+p macroblock above and a rewound one above to the right, so its P_Skip
+vector is the vector of the p macroblock, where the coding before the
+rewind would have given the median of three.
 ipcmtile_128x64 is z everywhere but one n and one m macroblock, and its
 many cheap bins make CABAC add cabac_zero_words at QP 0.
 
@@ -683,26 +687,33 @@ that misses a point it names fails, and ``make test-top-cases-model`` fails
 when a point is named by no case. The cover points are listed in the
 following table.
 
-=============================== ==============================================================
-Cover point                     Hit by
-=============================== ==============================================================
-rewind_idr_i16x16               a rewind of an intra 16x16 coding in an IDR picture
-rewind_idr_i4x4                 a rewind of an intra 4x4 coding in an IDR picture
-rewind_p_inter                  a rewind of an inter coding (any partition) in a P picture
-rewind_p_i16x16                 a rewind of an intra 16x16 coding in a P picture
-rewind_p_i4x4                   a rewind of an intra 4x4 coding in a P picture
-fits_idr, fits_p                a flagged macroblock that keeps its coding, in an IDR and a P
-                                picture
-rewind_after_i4x4               a rewind whose left neighbour is I_NxN
-rewind_after_skip               a rewind whose left neighbour is P_Skip
-rewind_inter_then_skip          a rewound inter coding with a P_Skip macroblock to its right
-rewind_inter_then_inter         a rewound inter coding with an inter macroblock to its right
-rewind_i4x4_then_i4x4           a rewound intra 4x4 coding with an I_NxN macroblock to its
-                                right or below
-rewind_last_column_above_inter  a rewound inter coding in the last column of a P picture with
-                                an inter or P_Skip macroblock below
-rewind_zero_words               a picture with rewinds and cabac_zero_words
-=============================== ==============================================================
+================================= ==============================================================
+Cover point                       Hit by
+================================= ==============================================================
+rewind_idr_i16x16                 a rewind of an intra 16x16 coding in an IDR picture
+rewind_idr_i4x4                   a rewind of an intra 4x4 coding in an IDR picture
+rewind_p_inter                    a rewind of an inter coding (any partition) in a P picture
+rewind_p_i16x16                   a rewind of an intra 16x16 coding in a P picture
+rewind_p_i4x4                     a rewind of an intra 4x4 coding in a P picture
+fits_idr, fits_p                  a flagged macroblock that keeps its coding, in an IDR and a P
+                                  picture
+rewind_after_i4x4                 a rewind whose left neighbour is I_NxN
+rewind_after_skip                 a rewind whose left neighbour is P_Skip
+rewind_inter_then_skip            a rewound inter coding with a P_Skip macroblock to its right
+rewind_inter_then_inter           a rewound inter coding with an inter macroblock to its right
+rewind_i4x4_then_i4x4             a rewound intra 4x4 coding with an I_NxN macroblock to its
+                                  right or below
+rewind_last_column_above_inter    a rewound inter coding in the last column of a P picture with
+                                  an inter or P_Skip macroblock below
+rewind_zero_words                 a picture with rewinds and cabac_zero_words
+verdict_changes_vector_prediction a P_L0_16x16 macroblock right of or below a rewound inter
+                                  coding, whose 16x16 predictor differs from the one that the
+                                  vectors before the rewind give
+verdict_changes_skip_vector       the same for the P_Skip vector of a P_Skip macroblock
+verdict_changes_intra_prediction  an I_NxN macroblock right of or below a rewound intra 4x4
+                                  coding, with a predicted mode that differs from the one that
+                                  the modes before the rewind give
+================================= ==============================================================
 
 The harness counts a job as hung after 20,000 cycles plus 3,000 per
 macroblock. For these cases and cabac_ipcm_bound_qp0 it allows 12,000 per

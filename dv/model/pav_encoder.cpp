@@ -676,6 +676,10 @@ void FrameCoder::code_macroblock(int mb_x, int mb_y, BitWriter &slice) {
     }
   }
   record.ipcm_rewound = rewound;
+  for (int k = 0; k < 16 && is_inter(record.checked_type); k++) {
+    record.checked_mv_x[k] = int16_t(work.mv[k].x);
+    record.checked_mv_y[k] = int16_t(work.mv[k].y);
+  }
   if (cabac && (work.type == MbType::P_SKIP || work.type == MbType::I_PCM)) {
     syntax = cabac_syntax(work, 0, last);
     bins   = cabac_bins(mb_x, mb_y, syntax);

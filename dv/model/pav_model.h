@@ -481,6 +481,8 @@ struct MbRecord {
   bool    ipcm_rewound;
   int     ipcm_shifts;
   MbType  checked_type;
+  int16_t checked_mv_x[16];  // vectors of that type, zero for intra
+  int16_t checked_mv_y[16];
   int     largest_level; // largest coded level magnitude, 0 for P_Skip and I_PCM
   // S1
   int16_t skip_vector_x;

@@ -223,7 +223,9 @@ void add_ipcm_cases(std::vector<StreamCase>& cases) {
   rewind.needs.ipcm_cover = {"rewind_idr_i16x16",       "rewind_idr_i4x4",         "rewind_p_inter",
                              "rewind_p_i4x4",           "fits_idr",                "fits_p",
                              "rewind_inter_then_skip",  "rewind_inter_then_inter", "rewind_i4x4_then_i4x4",
-                             "rewind_last_column_above_inter", "rewind_after_i4x4", "rewind_after_skip"};
+                             "rewind_last_column_above_inter", "rewind_after_i4x4", "rewind_after_skip",
+                             "verdict_changes_vector_prediction", "verdict_changes_skip_vector",
+                             "verdict_changes_intra_prediction"};
   cases.push_back(rewind);
 
   // Under the lower limit the plane macroblocks of the P pictures, intra

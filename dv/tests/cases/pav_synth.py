@@ -475,8 +475,8 @@ TILE = np.array([[-1, -1, 0, -1], [-1, 0, -3, -3], [2, -3, -2, 5], [-2, 1, -2, 5
 MIX_LAYOUTS = {
     "mix": ["rrrtntgt",
             "rrrnntft",
-            "rrrmfmmm",
-            "fffmpmmm",
+            "rrrmpmmm",
+            "fffmffmm",
             "ttffffpp",
             "tnttfftt"],
     "tile": ["zzzzzzzz",
