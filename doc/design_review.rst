@@ -246,9 +246,10 @@ The findings are listed in the following table.
      - The bound only flags a macroblock. The entropy coder codes a flagged
        macroblock from a saved state and rewinds it to I_PCM only when its
        shifts pass the limit (encoder specification, section 7.5).
-     - pav_model_cli --report on pcmpatch_128x96 at QP 26: 9, 10 and 10
-       I_PCM macroblocks with the bound, none with the exact check, every
-       noise macroblock flagged and fitting. The model at the bound gave no
+     - pav_model_cli --report (built by make test-model-ffmpeg) on
+       pcmpatch_128x96 at QP 26: 9, 10 and 10 I_PCM macroblocks with the
+       bound, none with the exact check, every noise macroblock flagged and
+       fitting. The model at the bound gave no
        I_PCM macroblock in the CABAC 640x360 rotation at QP 26, so that
        sequence shows no change. test-model-ffmpeg-cabac decodes the model's
        rewinds, and the five cases of make test-top-ipcm-group pass on the

@@ -1065,7 +1065,7 @@ than IPCM_LIMIT the macroblock is coded as I_PCM, and its samples and its
 reconstruction are the source macroblock, with edge repetition.
 
 Under CABAC the limit is ``Lc = min(IPCM_LIMIT, 3200)``. The cap keeps the
-buffer that holds the bytes of an undecided macroblock (below) at a fixed
+on-chip storage for the bytes of an undecided macroblock (below) at a fixed
 size. S3 cannot know the exact length, which depends on the context states,
 so it computes the upper bound
 
@@ -1099,7 +1099,7 @@ entropy coder decides it exactly:
    macroblock normally and counts ``C``, the renormalization shifts of its
    bins from its mb_skip_flag (or mb_type in an I slice) through its own
    end_of_slice_flag. For the last macroblock of the slice ``C`` includes
-   the 7 shifts of the flush but not its 2 further bits, so ``C`` is the
+   the 7 shifts of the flush but not its 3 further bits, so ``C`` is the
    macroblock's share of ``bits(k)`` in section 9.2.
 #. When ``C`` is greater than ``Lc`` the coder restores the saved state and
    codes the macroblock as I_PCM. ``C`` equal to ``Lc`` keeps the normal
@@ -1133,10 +1133,10 @@ change, as listed in the following table.
    * - Bit count
      - ``bits(k)`` of section 9.2, which rate control reads
 
-The bytes written after the saved state, including those that resolve an
-earlier run of outstanding bits, stay in an on-chip buffer until the
-verdict, so no byte of a discarded coding reaches the bitstream ring and the
-ring's write pointer never waits on them.
+The bytes of a flagged macroblock, including those that resolve an earlier
+run of outstanding bits, stay on chip until the verdict, so no byte of a
+discarded coding reaches the bitstream ring and the ring's write pointer
+never waits on them.
 
 The I_PCM coding after a restore consists of the bins and fields of the
 following table, in order.
