@@ -313,7 +313,12 @@ The findings are listed in the following table.
      - The verdict is given as soon as it is certain: normal once the
        shifts so far plus the bound of the remaining bins are within the
        limit, I_PCM once the shifts pass it.
-     - Not run with this change. The early verdict is not visible at the
-       ports and is left to the entropy coder's testbench. The cycle
-       figures of CABAC pictures come from make test-top-measure
-       (measure_cabac_entropy_cycles).
+     - measure_cabac_entropy_cycles of make test-top-measure gives 45.2
+       entropy cycles and 338.4 cycles per P macroblock under CABAC, within
+       360, but rotate_640x360 at QP 26 and 28 has no flagged macroblock, so
+       the waits do not show in it. With many flagged macroblocks,
+       cabac_ipcm_rewind_qp0 of make test-top-ipcm-group takes 561,900
+       cycles for its three 128x96 pictures at QP 0 (3,902 per
+       macroblock). No case measures the IDR pictures at QP 26 with flagged
+       macroblocks. The early verdict is not visible at the ports and is
+       left to the entropy coder's testbench.
