@@ -1179,22 +1179,38 @@ the target ``Tf`` of the picture, in bits times ``F``. In VBR
 
 with ``k = 4`` for an IDR picture and 1 for a P picture. In CBR the
 one-second band allows the buffer to move by only a few percent of ``R`` per
-second, so the buffer term is limited to ``R / 64``, and once ``F - 1``
-earlier pictures are in the history the target is also capped so that the
-trailing second stays under ``R + R/32``:
+second, so the buffer term is limited to ``R / 64``. Once ``F - 1`` earlier
+pictures are in the history, the trailing window also caps the target, so
+that the second ending with the picture stays under ``R + R/32``:
 
-  ``Tf = k * (R - Clip3(-(R >> 6), R >> 6, e))``
+  ``Tn = k * (R - Clip3(-(R >> 6), R >> 6, e))``
 
-  ``Tf = Min(Tf, F * (R + (R >> 5) - Wh))`` (history full only)
+  ``Tf = Min(Tn, F * (R + (R >> 5) - Wh))`` (history full only, else ``Tf = Tn``)
 
-  ``Tf = Max(R >> 2, Tf)``
+  ``Tf = Max(R >> 4, Tf)``
 
-where ``Wh`` is the sum of the history. The frame QP is ``Qp`` for a P
-picture and ``Clip3(QP_MIN, QP_MAX, Qp - 2 + 6 * j)`` for an IDR picture, with
-``j = 0`` in VBR and, in CBR, ``j`` the smallest integer from 0 to 9 with
-``Tf * 2^j >= 4 * (R - Clip3(-(R >> 6), R >> 6, e))``, or 9 when there is
-none. An IDR picture squeezed by the cap is thus coded 6 QP higher for each
-halving of its target.
+where ``Wh`` is the sum of the history. After a picture far over its target
+(a scene cut), ``Wh`` stays above the band until that picture leaves the
+history, and every picture until then is held at the floor ``R >> 4``.
+
+A target squeezed below ``Tn`` also raises the frame QP, so the squeezed
+pictures are coded near their target at once instead of after several steps
+of ``Qp``. In CBR the raise ``s`` is the smallest integer from 0 to 53 with
+
+  ``Tf * c(s mod 6) * 2^(s div 6) >= 64 * Tn``
+
+or 54 when there is none, where ``c(0..5)`` = 64, 72, 81, 91, 102, 114
+(``64 * 2^(m/6)``, rounded). ``s`` is 0 whenever ``Tf >= Tn``, and each
+halving of the target raises the QP by 6. In VBR ``s = 0``. The frame QP is
+
+  ``Clip3(QP_MIN, QP_MAX, Qp - 2 + s)`` for an IDR picture
+
+  ``Clip3(QP_MIN, QP_MAX, Qp + s)`` for a P picture in CBR
+
+  ``Qp`` for a P picture in VBR
+
+``Qp`` itself is not raised, so the frame QP returns to ``Qp`` once the
+window is back under ``R + R/32``.
 
 After each picture of size ``b``:
 
@@ -1246,10 +1262,21 @@ with the window term only when the history is full, and the upper bound is
 divisions. They are done once per picture.
 
 The one-second band is held by the targets, the frame and macroblock QP and
-the filler, never by forced macroblocks. At a scene cut, when the first
-detailed picture is far over its target, the band can be exceeded for up to
-one second (``make test-model-rate`` reports the worst window of such a
-case).
+the filler, never by forced macroblocks. A hard limit on each picture from
+the band is not used, because the reserve of the frame bit limit (section
+9.5) exceeds 5% of ``R`` at low rates, and such a limit would force ordinary
+pictures. At a scene cut the first picture of the new scene can therefore
+take the window out of the band. The raised QP of the following pictures
+then brings the window back as fast as the QP limits allow, and the windows
+that hold the cut picture and the pictures before it stay out of the band.
+
+An aborted picture (section 9.1) is not counted. ``E``, ``Qp`` and the
+history after it are the ones it started with, whether or not its size
+reached rate control, and filler granted to it is not counted either. A
+re-initialisation of the state at the start of the aborted picture stays in
+effect. The bytes of an aborted picture are dropped by software, so the CPB
+and the windows are checked over the access units of the pictures that were
+not aborted, taken in order.
 
 9.5 Macroblock QP and forced modes
 ----------------------------------

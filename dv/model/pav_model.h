@@ -499,8 +499,9 @@ class Encoder {
   // Codes one frame. reference is the previous reconstruction (coded size) and is
   // needed for a P picture only.
   FrameResult encode(const JobConfig &job, const Picture &source, const Picture *reference);
-  // An aborted frame is first coded with encode(), so that frame_num, idr_pic_id and
-  // rate control advance, and then marked, which makes the next frame an IDR picture.
+  // An aborted frame is first coded with encode(), so that frame_num and idr_pic_id
+  // advance, and then marked, which makes the next frame an IDR picture and returns
+  // the rate control state to the one before that frame.
   void mark_aborted();
 
  private:
@@ -526,6 +527,9 @@ class Encoder {
   int64_t             buffer_level_;  // E
   int                 qp_p_;          // Qp
   std::deque<int64_t> history_;
+  int64_t             saved_buffer_level_;
+  int                 saved_qp_p_;
+  std::deque<int64_t> saved_history_;
 };
 
 // -----------------------------------------------------------------------------

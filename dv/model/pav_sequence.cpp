@@ -175,6 +175,9 @@ void Encoder::reset() {
   buffer_level_              = 0;
   qp_p_                      = 0;
   history_.clear();
+  saved_buffer_level_ = 0;
+  saved_qp_p_         = 0;
+  saved_history_.clear();
 }
 
 namespace {
@@ -187,7 +190,13 @@ int64_t ceil_div(int64_t numerator, int64_t denominator) {
 
 }  // namespace
 
-void Encoder::mark_aborted() { previous_aborted_ = true; }
+// An aborted picture never reaches the decoder, so rate control forgets it
+void Encoder::mark_aborted() {
+  previous_aborted_ = true;
+  buffer_level_     = saved_buffer_level_;
+  qp_p_             = saved_qp_p_;
+  history_          = saved_history_;
+}
 
 FrameResult Encoder::encode(const JobConfig &job, const Picture &source, const Picture *reference) {
   if (job.entropy_mode > 1) throw std::invalid_argument("CODING.ENTROPY_MODE above 1");
@@ -232,12 +241,15 @@ FrameResult Encoder::encode(const JobConfig &job, const Picture &source, const P
     qp_p_            = job.qp_p;
     history_.clear();
   }
+  saved_buffer_level_ = buffer_level_;
+  saved_qp_p_         = qp_p_;
+  saved_history_      = history_;
   const bool history_full = cbr && int64_t(history_.size()) == frame_rate - 1;
   int64_t    window       = 0;
   if (history_full)
     for (int64_t size : history_) window += size;
-  int64_t target    = 0;
-  int     idr_raise = 0;
+  int64_t target = 0;
+  int     raise  = 0;
   if (rate_enabled) {
     if (frame_rate < 1 || bitrate == 0 || cpb_size == 0)
       throw std::invalid_argument("CBR and VBR need FRAME_RATE, RC_BITRATE and RC_CPB_SIZE");
@@ -249,14 +261,22 @@ FrameResult Encoder::encode(const JobConfig &job, const Picture &source, const P
       if (idr) target *= 4;
       const int64_t natural = target;
       if (history_full) target = std::min(target, frame_rate * (bitrate + (bitrate >> 5) - window));
-      target = std::max(bitrate >> 2, target);
-      // an IDR picture squeezed by the window is coded 6 QP higher per halving
-      for (int64_t room = target; idr && room < natural && idr_raise < 54; room *= 2) idr_raise += 6;
+      target = std::max(bitrate >> 4, target);
+      // squeeze raise, one QP per sixth of an octave
+      static const int64_t steps[6] = {64, 72, 81, 91, 102, 114};
+      raise = 54;
+      for (int s = 0; s < 54; s++) {
+        if (target * steps[s % 6] * (int64_t(1) << (s / 6)) >= 64 * natural) {
+          raise = s;
+          break;
+        }
+      }
     } else {
       target = std::max(bitrate >> 2, std::min(2 * bitrate, bitrate - error));
       if (idr) target *= 4;
     }
-    result.qp = idr ? std::max(job.qp_min, std::min(job.qp_max, qp_p_ - 2 + idr_raise)) : qp_p_;
+    const int raised = std::max(job.qp_min, std::min(job.qp_max, qp_p_ + raise - (idr ? 2 : 0)));
+    result.qp        = (idr || cbr) ? raised : qp_p_;
   } else {
     result.qp = idr ? job.qp_i : job.qp_p;
   }
