@@ -22,6 +22,11 @@ struct RateState {
   int                 qp_p       = 0;
   std::deque<int64_t> history;
 
+  // rate state at frame start, taken back when the picture is aborted
+  int64_t             saved_level = 0;
+  int                 saved_qp_p  = 0;
+  std::deque<int64_t> saved_history;
+
   // picture
   bool    idr          = true;
   int     qp_min       = 0;
@@ -87,22 +92,25 @@ extern "C" int pav_rc_ref_request(int idr, int mode, int frame_rate, int bound, 
     if (history_full)
       for (int64_t entry : s.history) window += entry;
     const int64_t error     = (s.level - ((f * cpb_size) >> 1)) >> 3;
-    int64_t       target    = 0;
-    int           idr_raise = 0;
+    int64_t       target  = 0;
+    int           squeeze = 0;
     if (cbr) {
       target = bitrate - std::max(-(bitrate >> 6), std::min(bitrate >> 6, error));
       if (s.idr) target *= 4;
       const int64_t natural = target;
       if (history_full) target = std::min(target, f * (bitrate + (bitrate >> 5) - window));
-      target = std::max(bitrate >> 2, target);
-      for (int64_t room = target; s.idr && room < natural && idr_raise < 54; room *= 2) idr_raise += 6;
+      target = std::max(bitrate >> 4, target);
+      // smallest s with Tf * 2^(s/6) >= N0, the sixth roots taken as factors over 64
+      static const int64_t factor[6] = {64, 72, 81, 91, 102, 114};
+      while (squeeze < 54 && (target * factor[squeeze % 6] << (squeeze / 6)) < 64 * natural) squeeze++;
     } else {
       target = std::max(bitrate >> 2, std::min(2 * bitrate, bitrate - error));
       if (s.idr) target *= 4;
     }
     s.target     = target;
     s.hard_limit = f * cpb_size - s.level + bitrate;
-    s.frame_qp = s.idr ? std::max(qp_min, std::min(qp_max, s.qp_p - 2 + idr_raise)) : s.qp_p;
+    s.frame_qp = std::max(qp_min, std::min(qp_max, s.qp_p - (s.idr ? 2 : 0) + squeeze));
+    if (!s.idr && !cbr) s.frame_qp = s.qp_p;
   } else {
     s.frame_qp = s.idr ? qp_i : qp_p;
   }
@@ -120,6 +128,17 @@ extern "C" void pav_rc_ref_begin(int width_mbs, int height_mbs, int refresh_enab
     s.p_since_idr++;
   }
   s.column = (!s.idr && refresh_enable) ? (s.p_since_idr - 1) % width_mbs : -1;
+  s.saved_level   = s.level;
+  s.saved_qp_p    = s.qp_p;
+  s.saved_history = s.history;
+}
+
+// Aborted picture: the rate state returns to its frame start
+extern "C" void pav_rc_ref_abort() {
+  RateState &s = state;
+  s.level      = s.saved_level;
+  s.qp_p       = s.saved_qp_p;
+  s.history    = s.saved_history;
 }
 
 // Hd of the picture and IPCM_LIMIT, ahead of its first macroblock

@@ -38,6 +38,7 @@ module pav_rc_tb
     input int height_mbs,
     input int refresh_enable
   );
+  import "DPI-C" function void pav_rc_ref_abort();
   import "DPI-C" function void pav_rc_ref_header(
     input longint header_bits,
     input int     ipcm_limit
@@ -178,7 +179,25 @@ module pav_rc_tb
     end
   endtask
 
-  task automatic run_picture(input bit idr);
+  // Abort of the picture: none, among its macroblocks, or some cycles after
+  // its access unit size
+  typedef enum int {
+    ABORT_NONE,
+    ABORT_MACROBLOCKS,
+    ABORT_AFTER_SIZE
+  } abort_kind_e;
+
+  int aborts_early;
+  int aborts_late;
+
+  task automatic abort_pulse();
+    frame.abort = 1'b1;
+    @(negedge clk);
+    frame.abort = 1'b0;
+    pav_rc_ref_abort();
+  endtask
+
+  task automatic run_picture(input bit idr, input abort_kind_e abort_kind = ABORT_NONE);
     int     expected_qp;
     logic [QP_W-1:0] frame_qp;
     int     expected_mb;
@@ -196,6 +215,9 @@ module pav_rc_tb
     bit     expected_lifted;
     longint request_cycle;
     bit     push;
+    bit     header_sent;
+    int     abort_mb;
+    int     abort_wait;
 
     // Frame QP
     coding.refresh_enable = 1'(pick(0, 2) != 0);
@@ -251,6 +273,7 @@ module pav_rc_tb
     header_wait = pick(0, 3) == 0 ? pick(20, 120) : pick(0, 4);
     if (prompt_header) header_wait = 0;
     pav_rc_ref_header(header_bits, int'(coding.ipcm_limit));
+    header_sent = 1'b0;
     fork
       begin
         repeat (header_wait) @(negedge clk);
@@ -258,12 +281,15 @@ module pav_rc_tb
         rc.hdr_bits       = BITS_W'(header_bits);
         @(negedge clk);
         rc.hdr_bits_valid = 1'b0;
+        header_sent = 1'b1;
       end
     join_none
 
     // Macroblocks with bits(k) pushed D behind, sometimes early
     count  = width_mbs * height_mbs;
     bits_after = new[count];
+    abort_mb = pick(0, count - 1);
+    abort_wait = pick(0, 3) == 0 ? pick(0, 4) : pick(5, 90);
     per_mb = int'(longint'(coding.rc_bitrate) / (longint'(coding.rc_frame_rate) * count));
     // Sizes follow the QP roughly, as coded pictures do
     per_mb = per_mb * pick(2, 14) / 8;
@@ -323,6 +349,17 @@ module pav_rc_tb
       spent += pick(0, 2 * per_mb + 1);
       if (pick(0, 40) == 0) spent += pick(0, 20 * per_mb + 1);
       bits_after[n] = spent;
+      if (abort_kind == ABORT_MACROBLOCKS && n == abort_mb) break;
+    end
+    if (abort_kind == ABORT_MACROBLOCKS) begin
+      while (!header_sent) @(negedge clk);
+      repeat (pick(0, 3)) @(negedge clk);
+      abort_pulse();
+      aborts_early++;
+      repeat (pick(1, 30)) @(negedge clk);
+      frame.frame_active = 1'b0;
+      repeat (200) @(negedge clk);
+      return;
     end
     while (pushed < count) begin
       rc.mb_bits_valid = 1'b1;
@@ -343,6 +380,16 @@ module pav_rc_tb
     rc.frame_skipped    = (MB_INDEX_W + 1)'(skipped);
     @(negedge clk);
     rc.frame_bits_valid = 1'b0;
+    // The update of an aborted picture still runs and gives its filler
+    if (abort_kind == ABORT_AFTER_SIZE) begin
+      fork
+        begin
+          repeat (abort_wait) @(negedge clk);
+          abort_pulse();
+          aborts_late++;
+        end
+      join_none
+    end
     if (coding.rc_mode == RC_CBR) begin
       `PAV_RC_WAIT(rc.filler_valid, "filler")
       if (longint'(rc.filler_bytes) != expected_filler) begin
@@ -350,6 +397,9 @@ module pav_rc_tb
         errors++;
       end
       if (expected_filler != 0) filler_pictures++;
+    end
+    if (abort_kind == ABORT_AFTER_SIZE) begin
+      wait fork;
     end
     repeat (pick(1, 30)) @(negedge clk);
     frame.frame_active = 1'b0;
@@ -369,6 +419,8 @@ module pav_rc_tb
   // ---------------------------------------------------------------------------
 
   int idr_raised;
+  int p_raised;
+  int restores;
   int idle_edges;
   int filler_capped;
   int window_capped;
@@ -377,6 +429,10 @@ module pav_rc_tb
 
   initial begin
     idr_raised    = 0;
+    p_raised      = 0;
+    restores      = 0;
+    aborts_early  = 0;
+    aborts_late   = 0;
     idle_edges    = 0;
     filler_capped = 0;
     window_capped = 0;
@@ -387,7 +443,11 @@ module pav_rc_tb
   always @(posedge dut.clk_unit) begin
     idle_edges++;
     if (rst_n) begin
-      if (dut.u_pav_rc_chk.raise_answer && dut.u_frame.raise != '0) idr_raised++;
+      if (dut.u_pav_rc_chk.raise_answer && dut.u_frame.squeeze != '0) begin
+        if (dut.u_frame.pic_idr) idr_raised++;
+        else p_raised++;
+      end
+      if (dut.u_frame.restore) restores++;
       if (dut.u_pav_rc_chk.filler_capped) filler_capped++;
       if (dut.u_pav_rc_chk.window_capped) window_capped++;
       if (dut.u_pav_rc_chk.skip_held) skip_held++;
@@ -450,10 +510,15 @@ module pav_rc_tb
     new_config(1'b1);
     idr = 1'b1;
     for (int picture = 0; picture < PICTURES; picture++) begin
+      abort_kind_e abort_kind;
       if (coding.rc_mode != RC_FIXED_QP) rate_pictures++;
       if (coding.rc_mode == RC_CBR) cbr_pictures++;
-      run_picture(idr);
+      abort_kind = ABORT_NONE;
+      if (pick(0, 15) == 0) abort_kind = ABORT_MACROBLOCKS;
+      else if (pick(0, 15) == 0) abort_kind = ABORT_AFTER_SIZE;
+      run_picture(idr, abort_kind);
       idr = (pick(0, 24) == 0);
+      if (abort_kind != ABORT_NONE) idr = 1'b1;
       if (pick(0, 9) == 0) begin
         if (pick(0, 3) == 0) scene = 16;
         else if (pick(0, 1) == 0) scene = 1;
@@ -553,13 +618,17 @@ module pav_rc_tb
              PICTURES, rate_pictures, cbr_pictures, checked_mbs, filler_pictures);
     $display("pav_rc_tb: %0d macroblocks raised, %0d lowered, %0d refresh", raised_mbs,
              lowered_mbs, forced_intra_mbs);
-    $display("pav_rc_tb: %0d IDR raised, %0d filler capped, %0d window capped, %0d skip held",
-             idr_raised, filler_capped, window_capped, skip_held);
+    $display("pav_rc_tb: %0d IDR and %0d P raised, %0d filler capped, %0d window capped, %0d skip held",
+             idr_raised, p_raised, filler_capped, window_capped, skip_held);
+    $display("pav_rc_tb: %0d aborts among macroblocks, %0d after the size, %0d restores",
+             aborts_early, aborts_late, restores);
     $display("pav_rc_tb: %0d macroblocks lifted, forced %0d IDR, %0d P, %0d refresh; %0d late Hd",
              lifted_mbs, forced_idr_mbs, forced_p_mbs, forced_refresh_mbs, header_late);
     $display("pav_rc_tb: %0d access unit sizes during frame start", early_sizes);
     if (errors == 0 && cbr_pictures > 0 && raised_mbs > 0 && lowered_mbs > 0 && filler_pictures > 0 &&
-        forced_intra_mbs > 0 && idr_raised > 0 && filler_capped > 0 && window_capped > 0 &&
+        forced_intra_mbs > 0 && idr_raised > 0 && p_raised > 0 && filler_capped > 0 &&
+        window_capped > 0 && aborts_early > 0 && aborts_late > 0 &&
+        restores == aborts_early + aborts_late &&
         skip_held > 0 && lifted_mbs > 0 && forced_idr_mbs > 0 && forced_p_mbs > 0 &&
         forced_refresh_mbs > 0 && header_late > 0 && early_sizes >= 8) begin
       $display("PASS pav_rc_tb");

@@ -56,6 +56,7 @@ module pav_rc
       .qp_valid    (rc.frame_qp_valid),
       .qp          (rc.frame_qp),
       .frame_start (frame.frame_start),
+      .abort       (frame.abort),
       .mb_count    (mb_count),
       .bits_valid  (rc.frame_bits_valid),
       .bits        (rc.frame_bits),

@@ -37,8 +37,10 @@ module pav_rc_chk
     input logic                           rate_on,
     // Frame model
     input logic signed [    BUFFER_W-1:0] level,
-    input logic        [             3:0] raise,
+    input logic        [             5:0] squeeze,
     input logic                           raise_answer,
+    input logic                           restore,
+    input logic                           restore_pending,
     input logic                           filler_capped,
     input logic                           window_capped,
     input logic                           skip_held
@@ -164,15 +166,42 @@ module pav_rc_chk
   assert property (level < (BUFFER_W)'(1) <<< (BUFFER_W - 2) &&
                    level > -((BUFFER_W)'(1) <<< (BUFFER_W - 2)));
 
-  a_raise_limit :
-  assert property (raise_answer |-> raise <= 4'd9);
+  a_squeeze_limit :
+  assert property (raise_answer |-> squeeze <= 6'd54);
+
+  // ---------------------------------------------------------------------------
+  // Abort
+  // ---------------------------------------------------------------------------
+
+  // A size that reached the unit before the abort was counted and is taken back
+  logic size_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_start) begin
+      size_seen <= 1'b0;
+    end else if (frame_bits_valid && !frame_abort) begin
+      size_seen <= 1'b1;
+    end
+  end
+
+  a_restore_idle :
+  assert property (restore |-> frame_idle);
+
+  a_restore_no_answer :
+  assert property (restore_pending |-> !frame_qp_valid);
 
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
 
-  c_idr_raised :
-  cover property (raise_answer && raise != '0);
+  c_raised :
+  cover property (raise_answer && squeeze != '0);
+
+  c_restore :
+  cover property (restore);
+
+  c_restore_late :
+  cover property (restore && size_seen);
 
   c_filler_capped :
   cover property (filler_capped);
@@ -225,7 +254,9 @@ bind pav_rc pav_rc_chk u_pav_rc_chk (
     .limit_ready(u_mb.limit_ready),
     .rate_on(rate_on),
     .level(u_frame.level),
-    .raise(u_frame.raise),
+    .squeeze(u_frame.squeeze),
+    .restore(u_frame.restore),
+    .restore_pending(u_frame.restore_pending),
     .raise_answer(u_frame.state == u_frame.F_ANSWER),
     .filler_capped(u_frame.state == u_frame.F_FILLER && u_frame.filler_next < u_frame.filler_raw),
     .window_capped   (u_frame.state == u_frame.F_TARGET && u_frame.window_on &&

@@ -17,8 +17,9 @@ module pav_rc_frame
     // verilator lint_on UNUSEDSIGNAL
     output logic                           qp_valid,
     output logic        [        QP_W-1:0] qp,
-    // Frame start and the picture's macroblock count
+    // Frame start, abort and the picture's macroblock count
     input  logic                           frame_start,
+    input  logic                           abort,
     input  logic        [  COUNT_MB_W-1:0] mb_count,
     // Access unit size, skipped macroblocks and filler
     input  logic                           bits_valid,
@@ -57,12 +58,16 @@ module pav_rc_frame
     F_LEVEL      = 5'd17,
     F_SCALE      = 5'd18,
     F_STEP       = 5'd19,
-    F_HISTORY    = 5'd20
+    F_HISTORY    = 5'd20,
+    F_FINE       = 5'd21
   } frame_state_e;
 
   localparam int WIDE_W = BUFFER_W + 2;
   localparam int DIV_N_W = BUFFER_W - 10;
   localparam int RAISE_MAX = 9;
+  localparam int SQUEEZE_W = 6;
+  localparam int FINE_W = 3;
+  localparam int FINE_LAST = 5;
   localparam int ROOM_W = TARGET_W + 1;
   localparam int FILLER_W = BITS_W - 3;
 
@@ -100,13 +105,18 @@ module pav_rc_frame
   assign pic_idr = (pic_type != FRAME_P);
   assign pic_cbr = (pic_mode == RC_CBR);
 
+  logic restore;
+  logic restore_pending;
+  logic take_request;
+
   // A request that meets the end of the previous picture's update waits
-  assign request = qp_req || request_held;
+  assign request      = qp_req || request_held;
+  assign take_request = (state == F_IDLE) && request && !restore_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       request_held <= 1'b0;
-    end else if (state == F_IDLE) begin
+    end else if (state == F_IDLE && !restore_pending) begin
       request_held <= 1'b0;
     end else if (qp_req) begin
       request_held <= 1'b1;
@@ -114,7 +124,7 @@ module pav_rc_frame
   end
 
   always_ff @(posedge clk) begin
-    if (state == F_IDLE && request) begin
+    if (take_request) begin
       pic_type    <= req_type;
       pic_mode    <= req_coding.rc_mode;
       pic_fps     <= req_coding.rc_frame_rate;
@@ -200,6 +210,7 @@ module pav_rc_frame
   logic        [     TARGET_W-1:0] target;
   logic        [    PRODUCT_W-1:0] cpb_scaled;
   logic                            history_clear;
+  logic                            history_save;
   logic                            history_push;
   logic                            history_full;
   logic                            history_busy;
@@ -216,7 +227,9 @@ module pav_rc_frame
   pav_rc_history u_history (
       .clk  (clk),
       .rst_n(rst_n),
-      .clear(history_clear),
+      .clear  (history_clear),
+      .save   (history_save),
+      .restore(restore),
       .limit(pic_fps - 1'b1),
       .push (history_push),
       .entry(size + filler),
@@ -226,6 +239,7 @@ module pav_rc_frame
   );
 
   assign history_clear = (state == F_CHECK) && config_changed;
+  assign history_save  = (state == F_IDLE) && frame_start;
   assign history_push  = (state == F_HISTORY) && pic_cbr;
   assign window_on     = pic_cbr && history_full;
 
@@ -253,7 +267,7 @@ module pav_rc_frame
   assign bitrate_wide = $signed(WIDE_W'(pic_bitrate));
   assign error_next = ($signed(WIDE_W'(level)) - $signed(WIDE_W'(mul_product >> 1))) >>> 3;
   assign error_limit = $signed(WIDE_W'(pic_bitrate >> 6));
-  assign floor_target = TARGET_W'(pic_bitrate >> 2);
+  assign floor_target = TARGET_W'(pic_bitrate >> 4);
   assign vbr_low = $signed(WIDE_W'(pic_bitrate >> 2));
   assign vbr_high = $signed(WIDE_W'({pic_bitrate, 1'b0}));
   assign window_top = bitrate_wide + $signed(WIDE_W'(pic_bitrate >> 5));
@@ -275,7 +289,7 @@ module pav_rc_frame
     end
   end
 
-  // CBR target: the natural value, capped by the window, never below R / 4
+  // CBR target: the natural value, capped by the window, never below R / 16
   always_comb begin
     target_next = natural;
     if (window_on && capped < target_next) begin
@@ -293,24 +307,50 @@ module pav_rc_frame
   // Frame QP
   // ---------------------------------------------------------------------------
 
-  logic        [ROOM_W-1:0] raise_room;
-  logic        [       3:0] raise;
-  logic signed [  QP_W+2:0] idr_qp;
-  logic        [  QP_W-1:0] answer_qp;
+  logic        [   ROOM_W-1:0] raise_room;
+  logic        [          3:0] raise;
+  logic        [   FINE_W-1:0] fine;
+  logic        [SQUEEZE_W-1:0] squeeze;
+  logic        [   FINE_W-1:0] factor_index;
+  logic        [          6:0] fine_factor;
+  logic                        fine_met;
+  logic signed [     QP_W+2:0] rate_qp;
+  logic        [     QP_W-1:0] answer_qp;
 
-  assign idr_qp = $signed({3'b000, qp_state}) - (QP_W + 3)'(2) + (QP_W + 3)'(6 * raise);
+  // 64 times 2^(m/6), rounded, for m = 1 to 5. The operand is loaded a cycle
+  // ahead of the multiplication, so it takes the next m.
+  assign factor_index = (state == F_FINE) ? fine + 1'b1 : FINE_W'(1);
+
+  always_comb begin
+    case (factor_index)
+      3'd1:    fine_factor = 7'd72;
+      3'd2:    fine_factor = 7'd81;
+      3'd3:    fine_factor = 7'd91;
+      3'd4:    fine_factor = 7'd102;
+      default: fine_factor = 7'd114;
+    endcase
+  end
+
+  // The product is Tf 2^(j - 1) times the factor in this state
+  assign fine_met = (mul_product >= PRODUCT_W'({natural, 6'b000000}));
+
+  assign rate_qp = $signed(
+      {3'b000, qp_state}
+  ) - (pic_idr ? (QP_W + 3)'(2) : '0) + $signed(
+      (QP_W + 3)'(squeeze)
+  );
 
   always_comb begin
     if (pic_mode == RC_FIXED_QP) begin
       answer_qp = pic_idr ? pic_qp_i : pic_qp_p;
-    end else if (!pic_idr) begin
+    end else if (!pic_idr && !pic_cbr) begin
       answer_qp = qp_state;
-    end else if (idr_qp < $signed({3'b000, pic_qp_min})) begin
+    end else if (rate_qp < $signed({3'b000, pic_qp_min})) begin
       answer_qp = pic_qp_min;
-    end else if (idr_qp > $signed({3'b000, pic_qp_max})) begin
+    end else if (rate_qp > $signed({3'b000, pic_qp_max})) begin
       answer_qp = pic_qp_max;
     end else begin
-      answer_qp = QP_W'(idr_qp);
+      answer_qp = QP_W'(rate_qp);
     end
   end
 
@@ -331,6 +371,8 @@ module pav_rc_frame
   logic        [  DIV_N_W-1:0] filler_cap;
   logic        [   BITS_W-1:0] filler_next;
   logic                        credit_divided;
+  logic                        credit_positive;
+  logic                        room_positive;
   logic                        room_divided;
   logic        [PRODUCT_W-1:0] size_product;
 
@@ -377,6 +419,13 @@ module pav_rc_frame
     if (rounded != '0 && rounded < SHORT_W'(FILLER_MIN_BITS)) begin
       filler_wanted = FILLER_W'(FILLER_MIN_BITS / 8);
     end
+  end
+
+  // The signs are taken a cycle ahead of their states, whose operands are
+  // settled by then, to keep the wide subtractions off the divider start
+  always_ff @(posedge clk) begin
+    credit_positive <= (credit > 0);
+    room_positive   <= (room > 0);
   end
 
   // Filler never empties the decoder buffer
@@ -452,15 +501,55 @@ module pav_rc_frame
   logic size_held;
   logic size_valid;
 
-  assign size_valid = bits_valid || size_held;
+  // The size of an aborted picture is dropped
+  assign size_valid = (bits_valid || size_held) && !aborted;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       size_held <= 1'b0;
-    end else if (state == F_IDLE && !request && !frame_start) begin
+    end else if (restore_pending || (state == F_IDLE && !request && !frame_start)) begin
       size_held <= 1'b0;
-    end else if (bits_valid) begin
+    end else if (bits_valid && !aborted) begin
       size_held <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Abort
+  // ---------------------------------------------------------------------------
+
+  logic signed [BUFFER_W-1:0] saved_level;
+  logic        [    QP_W-1:0] saved_qp;
+  logic                       aborted;
+
+  // An aborted picture leaves the rate state as it was at its frame start. An
+  // update already running for it finishes first and is then taken back.
+  assign restore = (state == F_IDLE) && restore_pending && !history_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aborted         <= 1'b0;
+      restore_pending <= 1'b0;
+    end else begin
+      if (abort) begin
+        aborted         <= 1'b1;
+        restore_pending <= 1'b1;
+      end else if (restore) begin
+        restore_pending <= 1'b0;
+      end
+      if (frame_start) begin
+        aborted <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      saved_level <= '0;
+      saved_qp    <= '0;
+    end else if (history_save) begin
+      saved_level <= level;
+      saved_qp    <= qp_state;
     end
   end
 
@@ -485,7 +574,12 @@ module pav_rc_frame
       filler_valid <= 1'b0;
       case (state)
         F_IDLE: begin
-          if (request) begin
+          if (restore_pending) begin
+            if (restore) begin
+              level    <= saved_level;
+              qp_state <= saved_qp;
+            end
+          end else if (request) begin
             state <= F_CHECK;
           end else if (frame_start) begin
             prepared <= 1'b0;
@@ -537,9 +631,20 @@ module pav_rc_frame
           state <= F_RAISE;
         end
         F_RAISE: begin
-          if (!(pic_cbr && pic_idr) || raise_room >= ROOM_W'(natural) ||
-              raise == 4'(RAISE_MAX)) begin
+          if (pic_cbr && raise != '0 && raise_room >= ROOM_W'(natural)) begin
+            mul_start <= 1'b1;
+            state     <= F_FINE;
+          end else if (!pic_cbr || raise_room >= ROOM_W'(natural) || raise == 4'(RAISE_MAX)) begin
             state <= F_ANSWER;
+          end
+        end
+        F_FINE: begin
+          if (mul_done) begin
+            if (fine_met || fine == FINE_W'(FINE_LAST)) begin
+              state <= F_ANSWER;
+            end else begin
+              mul_start <= 1'b1;
+            end
           end
         end
         F_ANSWER: begin
@@ -565,7 +670,7 @@ module pav_rc_frame
         F_BITS: begin
           if (mul_done) begin
             if (pic_cbr) begin
-              div_start <= (credit > 0);
+              div_start <= credit_positive;
               state     <= F_CREDIT;
             end else begin
               state <= F_LEVEL;
@@ -578,7 +683,7 @@ module pav_rc_frame
           end
         end
         F_SHORT: begin
-          div_start <= (room > 0);
+          div_start <= room_positive;
           state     <= F_ROOM;
         end
         F_ROOM: begin
@@ -637,7 +742,10 @@ module pav_rc_frame
   always_ff @(posedge clk) begin
     case (state)
       F_IDLE: begin
-        if (request) begin
+        if (restore_pending) begin
+          mul_a <= '0;
+          mul_b <= '0;
+        end else if (request) begin
           mul_a <= '0;
           mul_b <= '0;
         end else if (frame_start) begin
@@ -665,6 +773,13 @@ module pav_rc_frame
       F_FILLER: begin
         mul_a <= TARGET_W'(filler_next);
         mul_b <= COUNT_MB_W'(pic_fps);
+      end
+      F_RAISE: begin
+        mul_a <= TARGET_W'(raise_room >> 1);
+        mul_b <= COUNT_MB_W'(fine_factor);
+      end
+      F_FINE: begin
+        mul_b <= COUNT_MB_W'(fine_factor);
       end
       default: begin
       end
@@ -699,10 +814,30 @@ module pav_rc_frame
       raise_room <= ROOM_W'(target_next);
       raise      <= '0;
     end
-    if (state == F_RAISE && pic_cbr && pic_idr && raise_room < ROOM_W'(natural) &&
+    if (state == F_RAISE && pic_cbr && raise_room < ROOM_W'(natural) &&
         raise != 4'(RAISE_MAX)) begin
       raise_room <= raise_room << 1;
       raise      <= raise + 1'b1;
+    end
+
+    // Squeeze raise: 6 QP per halving of the target, refined in sixths
+    if (state == F_CHECK) begin
+      squeeze <= '0;
+    end
+    if (state == F_RAISE && !(pic_cbr && raise != '0 && raise_room >= ROOM_W'(natural))) begin
+      squeeze <= SQUEEZE_W'(6 * raise);
+    end
+    if (state == F_RAISE) begin
+      fine <= FINE_W'(1);
+    end
+    if (state == F_FINE && mul_done) begin
+      if (fine_met) begin
+        squeeze <= SQUEEZE_W'(6 * (int'(raise) - 1)) + SQUEEZE_W'(fine);
+      end else if (fine == FINE_W'(FINE_LAST)) begin
+        squeeze <= SQUEEZE_W'(6 * raise);
+      end else begin
+        fine <= fine + 1'b1;
+      end
     end
     if (state == F_PREP_TOTAL && mul_done) begin
       target_total <= mul_product;
@@ -768,6 +903,7 @@ module pav_rc_frame
 
   // Pulses are cleared on the unit clock, so they keep the gate open
   assign busy = (state != F_IDLE) || request_held || mul_start || mul_busy || mul_done ||
-      div_start || div_busy || div_done || qp_valid || filler_valid || history_busy || size_held;
+      div_start || div_busy || div_done || qp_valid || filler_valid || history_busy || size_held ||
+      restore_pending;
 
 endmodule

@@ -10,6 +10,8 @@ module pav_rc_history
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     clear,
+    input  logic                     save,
+    input  logic                     restore,
     input  logic [        FPS_W-1:0] limit,
     input  logic                     push,
     input  logic [       BITS_W-1:0] entry,
@@ -31,7 +33,25 @@ module pav_rc_history
   logic           [        BITS_W-1:0] value;
   logic           [        BITS_W-1:0] oldest;
 
+  logic           [         FPS_W-1:0] saved_count;
+  logic           [HISTORY_ADDR_W-1:0] saved_addr;
+  logic           [ HISTORY_SUM_W-1:0] saved_sum;
+
   assign full = (count == limit);
+
+  // Window at frame start, taken back when the picture is aborted. The slot
+  // its entry was written to lies outside the restored window.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      saved_count <= '0;
+      saved_addr  <= '0;
+      saved_sum   <= '0;
+    end else if (save) begin
+      saved_count <= count;
+      saved_addr  <= write_addr;
+      saved_sum   <= sum;
+    end
+  end
 
   // A full history of F - 1 entries drops its oldest as the new one enters
   always_ff @(posedge clk) begin
@@ -45,6 +65,11 @@ module pav_rc_history
       state <= H_IDLE;
       count <= '0;
       sum   <= '0;
+    end else if (restore) begin
+      state      <= H_IDLE;
+      count      <= saved_count;
+      write_addr <= saved_addr;
+      sum        <= saved_sum;
     end else begin
       case (state)
         H_IDLE: begin
