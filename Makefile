@@ -72,7 +72,7 @@ include $(sort $(wildcard dv/*/unit.mk))
 # Tests that run in CI, listed as each one first passes
 UNIT_TESTS := test-lib test-model test-model-ffmpeg test-model-ffmpeg-cabac test-model-rate test-axi-mem test-apb-driver test-ctrl test-top test-axi test-ime \
               test-mc test-md test-wcache test-fme test-ec test-ec-cabac test-ec-cabac-bin test-intra test-dbk test-tq test-rc test-top-encode \
-              test-top-cases-model test-top-streams test-top-rate test-top-measure
+              test-top-cases-model test-top-streams test-top-rate test-top-rc-accept test-top-measure
 
 test: $(UNIT_TESTS)
 	@echo "PASS test ($(words $(UNIT_TESTS)) targets)"

@@ -188,10 +188,10 @@ void run(const std::string &folder, const Case &test) {
 
   std::printf("%s %s: %zu pictures, QP %d..%d, filler %ld bytes, forced %ld macroblocks in %d pictures, "
               "%ld lifted to QP 51 in %d pictures, %d P pictures all P_Skip, worst window %+.2f%% from "
-              "picture %d, encoder buffer %ld..%ld of %u bits\n",
+              "picture %d, %d windows outside +-5%%, encoder buffer %ld..%ld of %u bits\n",
               failures == before ? "ok  " : "FAIL", test.name, sizes.size(), qp_low, qp_high, filler,
               forced_blocks, forced_pictures, counts.lifted, counts.lifted_pictures, skip_pictures, worst_window,
-              worst_start, level_low / fps, level_high / fps, test.cpb_size);
+              worst_start, windows_out, level_low / fps, level_high / fps, test.cpb_size);
 }
 
 std::string count_text(bool counted, long value) { return counted ? std::to_string(value) : "missing"; }
@@ -229,6 +229,7 @@ int main(int argc, char **argv) {
       {"cbr_bars_after_pan_300k", "bars_after_pan_320x240", 320, 240, 0, 300000, 300000, 10, true, true},
       {"cbr_detail_after_static_300k", "detail_after_static_320x240", 320, 240, 0, 300000, 300000, 10,
        false, false},
+      {"cbr_detail_cut_300k", "rc_detail_cut_320x240", 320, 240, 0, 300000, 300000, 10, false, false},
   };
   std::vector<std::string> names_run;
   for (const Case &test : cases) {

@@ -41,7 +41,7 @@ test-model-ffmpeg-cabac: $(MODEL_OUT)/test_ffmpeg $(MODEL_OUT)/pav_model_cli $(M
 	$< $(MODEL_OUT)/streams $(MODEL_OUT)/pav_model_cli $(MODEL_DIR)/known_failures.tsv cabac
 
 # CBR windows and CPB bounds on sequences of dv/tests/cases
-RATE_CASES := pan_320x240 bars_after_pan_320x240 detail_after_static_320x240
+RATE_CASES := pan_320x240 bars_after_pan_320x240 detail_after_static_320x240 rc_detail_cut_320x240
 
 $(MODEL_OUT)/test_rate: $(MODEL_DIR)/test_rate.cpp $(MODEL_OBJ) $(MODEL_HDR)
 	$(CXX) $(MODEL_CXXFLAGS) -o $@ $< $(MODEL_OBJ)

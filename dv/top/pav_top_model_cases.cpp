@@ -133,15 +133,22 @@ int main(int argc, char** argv) {
   std::set<std::string> selected;
 
   std::string           group;
+  uint64_t              sweep_seed  = 0;
+  unsigned              sweep_count = 0;
 
   // Further arguments select cases by name, or else by group. Without either
-  // every case runs but the long rate control group.
+  // every case runs but the long rate control group. --sweep SEED COUNT runs
+  // the drawn rate control configurations instead.
   for (int index = 2; index < argc; ++index) {
     std::string argument = argv[index];
     if (argument == "--known-failures" && index + 1 < argc) {
       known_path = argv[++index];
     } else if (argument == "--group" && index + 1 < argc) {
       group = argv[++index];
+    } else if (argument == "--sweep" && index + 2 < argc) {
+      sweep_seed  = std::strtoull(argv[++index], nullptr, 10);
+      sweep_count = unsigned(std::strtoul(argv[++index], nullptr, 10));
+      group       = "rc_sweep";
     } else {
       selected.insert(argument);
     }
@@ -171,6 +178,7 @@ int main(int argc, char** argv) {
   cabac.jobs  = sequence_jobs("rotate_640x360", 5);
   for (JobSpec& job : cabac.jobs) job.coding |= pav_regs::coding(1, 0, 0, 0, 0);
   cases.push_back(cabac);
+  for (const StreamCase& entry : rate_sweep_cases(sweep_seed, sweep_count)) cases.push_back(entry);
 
   // Every cover point must be needed by some case
   std::set<std::string> needed;
@@ -185,7 +193,7 @@ int main(int argc, char** argv) {
   for (const StreamCase& entry : cases) {
     bool wanted = !selected.empty() ? selected.count(entry.name) != 0
                   : !group.empty()  ? entry.group == group
-                                    : entry.group != "rc_long";
+                                    : entry.group != "rc_long" && entry.group != "rc_sweep";
     if (!wanted) continue;
     ++count;
     std::printf("  run  %s\n", entry.name.c_str());

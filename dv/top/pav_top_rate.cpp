@@ -422,25 +422,39 @@ void print_forced_table() {
 // -----------------------------------------------------------------------------
 // Checks of a case
 // -----------------------------------------------------------------------------
-std::vector<std::string> check_rate(const StreamCase& entry, const std::vector<CodedFrame>& frames,
+std::vector<std::string> check_rate(const StreamCase& entry, const std::vector<CodedFrame>& coded,
                                     const std::vector<JobSpec>& jobs, const std::string& stem) {
   std::vector<std::string> errors;
   const RateChecks&        checks = entry.rate;
-  if (rate_control_case(entry)) count_forced(entry, frames, jobs, errors);
+  if (rate_control_case(entry)) count_forced(entry, coded, jobs, errors);
   if (!checks.buffer && !checks.windows && !checks.refresh && checks.recovery_starts.empty() &&
       !checks.frame_settings && !checks.every_change) {
     return errors;
   }
 
-  // Every frame of a rate case is coded, so the stream parses as one
+  // Software drops the bytes of an aborted picture, so the decoder and the CPB
+  // see the other pictures in order. A reset starts rate control afresh.
+  std::vector<CodedFrame> frames;
+  for (const CodedFrame& frame : coded) {
+    if (!frame.aborted) frames.push_back(frame);
+  }
+  const bool interrupted = frames.size() != coded.size() || frames.empty() ||
+                           frames.back().epoch != frames.front().epoch;
+  if (interrupted && (checks.refresh || !checks.recovery_starts.empty() || checks.frame_settings ||
+                      checks.every_change)) {
+    errors.push_back("an aborted frame or a reset leaves only the CPB and window checks of a rate case");
+    return errors;
+  }
+  if (frames.empty()) {
+    errors.push_back("no frame of the case was coded without an abort");
+    return errors;
+  }
+  std::printf("    rate checks over %zu of %zu frames, %zu aborted frames left out\n", frames.size(),
+              coded.size(), coded.size() - frames.size());
+
   std::vector<uint8_t>        stream;
   std::vector<AccessUnitSize> sizes(frames.size());
   for (size_t index = 0; index < frames.size(); ++index) {
-    if (frames[index].aborted || frames[index].epoch != frames[0].epoch) {
-      errors.push_back("frame " + std::to_string(index) + " is aborted or after a reset, which a rate case " +
-                       "does not allow");
-      return errors;
-    }
     std::string error;
     if (!measure_access_unit(*frames[index].bytes, sizes[index], error)) {
       errors.push_back("frame " + std::to_string(index) + ": " + error);
@@ -459,12 +473,16 @@ std::vector<std::string> check_rate(const StreamCase& entry, const std::vector<C
     return errors;
   }
 
-  // Buffer and windows, one trace per run of equal rate settings
-  size_t start = 0;
+  // Buffer and windows, one trace per run of equal rate settings between resets
+  size_t   start        = 0;
+  unsigned windows_seen = 0;
   while (start < frames.size()) {
     RateSettings settings = rate_settings(jobs[frames[start].job]);
     size_t       end      = start + 1;
-    while (end < frames.size() && rate_settings(jobs[frames[end].job]) == settings) ++end;
+    while (end < frames.size() && rate_settings(jobs[frames[end].job]) == settings &&
+           frames[end].epoch == frames[start].epoch) {
+      ++end;
+    }
     if (settings.mode != pav_regs::kRcModeFixedQp && (checks.buffer || checks.windows)) {
       std::vector<std::string>    trace_errors;
       std::vector<AccessUnitSize> run(sizes.begin() + long(start), sizes.begin() + long(end));
@@ -483,7 +501,15 @@ std::vector<std::string> check_rate(const StreamCase& entry, const std::vector<C
       }
       if (trace.underflows != 0) std::printf(", first underflow at frame %zu", trace.first_underflow);
       std::printf("\n");
-      if (checks.windows && settings.mode == kRcModeCbr) {
+      windows_seen += trace.windows;
+      if (checks.windows && settings.mode == kRcModeCbr && interrupted) {
+        if (trace.windows_out != 0) {
+          errors.push_back("frames " + std::to_string(start) + " to " + std::to_string(end - 1) + ": " +
+                           std::to_string(trace.windows_out) + " of " + std::to_string(trace.windows) +
+                           " one-second windows outside 5% of the bit rate, worst " +
+                           percent(trace.worst_window) + " from frame " + std::to_string(trace.worst_start));
+        }
+      } else if (checks.windows && settings.mode == kRcModeCbr) {
         if (trace.windows == 0) {
           errors.push_back("frames " + std::to_string(start) + " to " + std::to_string(end - 1) +
                            ": no whole one-second window to check");
@@ -496,6 +522,9 @@ std::vector<std::string> check_rate(const StreamCase& entry, const std::vector<C
       }
     }
     start = end;
+  }
+  if (checks.windows && interrupted && windows_seen == 0) {
+    errors.push_back("no whole one-second window to check between the aborts and resets");
   }
 
   // Forced pictures and macroblocks as the stream shows them: P pictures that

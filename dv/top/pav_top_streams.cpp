@@ -324,10 +324,11 @@ StreamCase rc_case(const std::string& name, const std::string& group, std::vecto
   return entry;
 }
 
-// Sixty pictures of 320x240 each, one group of their own because of their
-// run time
+// Sixty pictures of 320x240 each. The CAVLC pan is the acceptance case of CBR
+// and has a group of its own, which make test runs on the build without
+// coverage. The others form the long group.
 void add_long_rc_cases(std::vector<StreamCase>& cases) {
-  StreamCase pan = rc_case("rc_cbr_pan_320x240", "rc_long",
+  StreamCase pan = rc_case("rc_cbr_pan_320x240", "rc_accept",
                            at_rate(sequence_jobs("rc_pan_320x240", 60), kRcModeCbr, 500000, 500000));
   pan.rate.windows = true;
   cases.push_back(pan);
@@ -345,6 +346,10 @@ void add_long_rc_cases(std::vector<StreamCase>& cases) {
   cases.push_back(rc_case("rc_cbr_detail_after_static_320x240", "rc_long",
                           at_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeCbr, 300000,
                                   300000)));
+
+  // A cut from one detailed scene to a more detailed one, coded as a P picture
+  cases.push_back(rc_case("rc_cbr_detail_cut_320x240", "rc_long",
+                          at_rate(sequence_jobs("rc_detail_cut_320x240", 60), kRcModeCbr, 300000, 300000)));
 
   cases.push_back(rc_case("rc_vbr_peak_320x240", "rc_long",
                           at_rate(sequence_jobs("rc_detail_after_static_320x240", 60), kRcModeVbr, 300000,
@@ -465,6 +470,26 @@ void add_rc_cases(std::vector<StreamCase>& cases) {
   queued.rate.frame_settings = true;
   cases.push_back(queued);
 
+  // Aborted pictures and a reset in mid-picture. Rate control forgets an
+  // aborted picture, the next one is IDR, and the CPB and the windows run on
+  // over the pictures that reach the decoder.
+  StreamCase abort_cbr = rc_case("rc_abort_cbr_128x96", "rc",
+                                 with_event(at_rate(sequence_jobs("rc_pan_128x96", 24), kRcModeCbr, 100000, 100000,
+                                                    10),
+                                            12, FrameEvent::kReadError));
+  abort_cbr.rate.windows = true;
+  cases.push_back(abort_cbr);
+  cases.push_back(rc_case("rc_abort_vbr_128x96", "rc",
+                          with_event(at_rate(sequence_jobs("rc_pan_128x96", 24), kRcModeVbr, 150000, 150000), 12,
+                                     FrameEvent::kWriteError)));
+  StreamCase reset_cbr = rc_case("rc_reset_cbr_128x96", "rc",
+                                 with_event(at_rate(joined(sequence_jobs("rc_pan_128x96", 6),
+                                                           sequence_jobs("rc_pan_128x96", 24)),
+                                                    kRcModeCbr, 100000, 100000, 10),
+                                            5, FrameEvent::kReset));
+  reset_cbr.rate.windows = true;
+  cases.push_back(reset_cbr);
+
   // CBR and VBR under CABAC. Ten pictures per second leave five whole
   // one-second windows after the first ten pictures.
   StreamCase cabac_cbr = rc_case("rc_cabac_cbr_pan_128x96", "rc",
@@ -573,6 +598,43 @@ void add_random_reconfig_cases(std::vector<StreamCase>& cases) {
 }
 
 }  // namespace
+
+// Each configuration holds for every picture of its case
+std::vector<StreamCase> rate_sweep_cases(uint64_t seed, unsigned count) {
+  static const char* const sequences[]   = {"rc_pan_128x96", "rc_pan_96x64", "rc_quiet_128x96", "rc_cut_128x96",
+                                            "rc_pan_176x96"};
+  static const unsigned    lengths[]     = {24, 6, 16, 16, 30};
+  static const uint32_t    bitrates[]    = {20000, 40000, 60000, 100000, 150000, 250000, 400000, 800000};
+  static const uint32_t    cpb_sizes[]   = {30000, 40000, 60000, 100000, 150000, 300000, 600000, 1000000};
+  static const unsigned    frame_rates[] = {5, 10, 15, 25, 30, 60};
+  Draw                     draw(seed);
+
+  std::vector<StreamCase> cases;
+  for (unsigned index = 0; index < count; ++index) {
+    const unsigned sequence = draw.below(5);
+    const unsigned frames   = std::min(lengths[sequence], 8 + draw.below(9));
+    const unsigned mode     = draw.below(2) == 0 ? kRcModeCbr : kRcModeVbr;
+    const unsigned qp_min   = draw.below(24);
+    const unsigned qp_max   = std::max(qp_min, 30 + draw.below(22));
+    const unsigned qp_p     = 10 + draw.below(36);
+    std::vector<JobSpec> jobs = at_rate(sequence_jobs(sequences[sequence], frames), mode, bitrates[draw.below(8)],
+                                        cpb_sizes[draw.below(8)], frame_rates[draw.below(6)]);
+    const unsigned bound   = draw.below(7);
+    const bool     refresh = draw.below(2) != 0;
+    const unsigned entropy = draw.below(2);
+    for (JobSpec& job : jobs) {
+      job.rc_mode = rc_mode(mode, (job.rc_mode >> 8) & 0xFFu, bound);
+      job.qp      = qp(qp_p, qp_p, qp_min, qp_max);
+      job.gop     = gop(0, refresh);
+      job.coding  = coding(entropy, 0, 0, 0, 0);
+    }
+    StreamCase entry   = rc_case("rc_sweep_" + std::to_string(seed) + "_" + std::to_string(index), "rc_sweep",
+                                 jobs);
+    entry.rate.refresh = refresh;
+    cases.push_back(entry);
+  }
+  return cases;
+}
 
 const std::vector<StreamCase>& stream_cases() {
   static const std::vector<StreamCase> cases = [] {
@@ -879,7 +941,11 @@ bool unfiltered_picture(const ParsedPicture& picture) {
 }
 
 // Errors of one picture against its source. Levels at the CAVLC clip of 2063
-// exempt their macroblock.
+// exempt their macroblock. A macroblock without mb_qp_delta (P_Skip, or
+// coded_block_pattern 0 and not intra 16x16) was decided and quantized at its
+// rate control QP, which the stream does not carry, and takes QP_Y of its
+// predecessor. Its bound is therefore taken at QP 51, because a macroblock
+// lifted to 51 would otherwise be held to the bound of a low QP_Y.
 std::vector<std::string> fidelity_errors(const ParsedPicture& picture, const JobSpec& job,
                                          const pav_model::Picture& recon, FidelitySummary& summary) {
   Nv12        source;
@@ -888,9 +954,11 @@ std::vector<std::string> fidelity_errors(const ParsedPicture& picture, const Job
 
   std::vector<pav_model::FidelityMacroblock> list;
   for (const ParsedMacroblock& mb : picture.macroblocks) {
+    const bool carries_delta = mb.type == ParsedType::kIntra16x16 || mb.cbp != 0;
+    const bool quantized     = mb.type != ParsedType::kPcm;
     pav_model::FidelityMacroblock entry;
     entry.type   = model_type(mb.type);
-    entry.qp     = mb.qp;
+    entry.qp     = quantized && !carries_delta ? 51 : mb.qp;
     entry.exempt = mb.largest_level >= 2063;
     list.push_back(entry);
   }

@@ -120,6 +120,11 @@ struct StreamCase {
 // the 64-bit bus build)
 const std::vector<StreamCase>& stream_cases();
 
+// Rate control configurations drawn from a seed, one short case each: mode, bit
+// rate, CPB size, frame rate, QP limits, macroblock QP bound, refresh and
+// entropy mode
+std::vector<StreamCase> rate_sweep_cases(uint64_t seed, unsigned count);
+
 // Jobs of one sequence file, every frame with the same settings
 std::vector<JobSpec> sequence_jobs(const std::string& sequence, unsigned frames, unsigned first = 0);
 

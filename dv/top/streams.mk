@@ -8,7 +8,7 @@ STREAM_CASES   := testsrc_352x288 testsrc2_640x360 testsrc2_1920x1080 smptebars_
                   smptebars_640x360 mandelbrot_352x288 pan_352x288 pan_302x170 rotate_640x360 \
                   edges_352x288 skipintra_320x192 noise_64x48 directions_208x96 text_184x58 \
                   colour_256x144 stripes_256x144 pan_320x240 checker_96x64 pcmpatch_128x96 rc_pan_320x240 \
-                  rc_static_after_pan_320x240 rc_detail_after_static_320x240 rc_pan_128x96 rc_pan_176x96 rc_pan_96x64 \
+                  rc_static_after_pan_320x240 rc_detail_after_static_320x240 rc_detail_cut_320x240 rc_pan_128x96 rc_pan_176x96 rc_pan_96x64 \
                   rc_quiet_128x96 rc_quiet_176x144 rc_cut_128x96
 STREAM_FILES   := $(addprefix $(CASES_OUT)/,$(addsuffix .nv12,$(STREAM_CASES)))
 STREAM_CPP     := dv/top/pav_top_streams.cpp dv/top/pav_top_parse.cpp dv/top/pav_top_cabac_parse.cpp \
@@ -23,9 +23,13 @@ STREAM_BIN     := $(STREAM_BUILD)/Vpav_top
 STREAM_RUN     := $(STREAM_BIN) --seed 1 $(TOP_TB_RUN) +verilator+seed+1
 MODEL_CASES    := $(TOP_TB_BUILD)/model_cases
 
+# The harness finds the sequences and writes its streams under BUILD
+export PAV_TOP_CASES ?= $(CURDIR)/$(CASES_OUT)
+export PAV_TOP_OUT   ?= $(CURDIR)/$(TOP_TB_BUILD)
+
 .PHONY: test-top-cases-model test-top-streams test-top-stream-group test-top-corner-group \
         test-top-robust-group test-top-intra4-group test-top-cabac-group test-top-rc-group test-top-rc-long \
-        test-top-rc-random test-top-rate \
+        test-top-rc-accept test-top-rc-sweep test-top-rc-random test-top-rate \
         test-top-measure
 .PHONY: test-top-corner-group-seed2 test-top-robust-group-seed2 test-top-seeds
 
@@ -107,11 +111,36 @@ test-top-encode: $(CASES_OUT)/pan_302x170.nv12 $(CASES_OUT)/pcmpatch_128x96.nv12
 test-top-rate: $(STREAM_BIN) $(STREAM_FILES)
 	$(STREAM_RUN) --group rate
 
-# Sixty pictures of 320x240 per case, on the model and then on the design,
-# outside make test because of their run time
-test-top-rc-long: $(MODEL_CASES)/pav_top_model_cases $(STREAM_BIN) $(STREAM_FILES)
+# The sixty-picture cases run on a build without coverage, with every check
+# of the harness and the same random initial state
+STREAM_FAST_BUILD := $(TOP_TB_BUILD)/streams_fast
+STREAM_FAST_BIN   := $(STREAM_FAST_BUILD)/Vpav_top
+STREAM_FAST_RUN   := $(STREAM_FAST_BIN) --seed 1 $(TOP_TB_RUN) +verilator+seed+1
+
+$(STREAM_FAST_BIN): $(wildcard dv/top/*.cpp dv/top/*.h dv/common/*.cpp dv/common/*.h dv/model/*.cpp dv/model/*.h) \
+                    $(wildcard dv/top/*.sv rtl/*.f rtl/*/*.sv) | $(TOP_TB_BUILD)
+	$(VERILATOR) $(filter-out --coverage-line --coverage-user,$(TOP_TB_FLAGS)) -Mdir $(STREAM_FAST_BUILD) \
+	  $(TOP_TB_RTL) $(STREAM_SV) $(TOP_TB_CPP) $(STREAM_CPP) $(TOP_MODEL)
+
+# The CBR acceptance case: sixty pictures of the pan at 320x240 under CAVLC,
+# bit exact with the model, decoded by ffmpeg, with the CPB and window checks
+test-top-rc-accept: $(STREAM_FAST_BIN) $(STREAM_FILES)
+	$(STREAM_FAST_RUN) --group rc_accept
+
+# The other sixty-picture cases, on the model and then on the design, outside
+# make test because of their run time
+test-top-rc-long: $(MODEL_CASES)/pav_top_model_cases $(STREAM_FAST_BIN) $(STREAM_FILES)
 	$< $(MODEL_CASES) --group rc_long --known-failures $(CURDIR)/dv/top/known_failures.tsv
-	$(STREAM_RUN) --group rc_long
+	$(STREAM_FAST_RUN) --group rc_long
+
+# Rate control configurations drawn from a seed (mode, bit rate, CPB size,
+# frame rate, QP limits, macroblock QP bound, refresh and entropy mode), each
+# on a short sequence, on the model with the decoder, source fidelity, CPB and
+# refresh checks. Outside make check because of its run time.
+SWEEP_SEED  ?= 1
+SWEEP_COUNT ?= 300
+test-top-rc-sweep: $(MODEL_CASES)/pav_top_model_cases $(STREAM_FILES)
+	$< $(MODEL_CASES) --sweep $(SWEEP_SEED) $(SWEEP_COUNT) --known-failures $(CURDIR)/dv/top/known_failures.tsv
 
 # Figures against the requirements' targets, each printed as a FIGURE line
 test-top-measure: $(STREAM_BIN) $(STREAM_FILES)

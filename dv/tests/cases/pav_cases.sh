@@ -83,6 +83,10 @@ case $name in
                        synth cut --width 320 --height 240 --frames 60 --seed 53 --cut 40 \
                          --after-seed 59 --after-pan-x 3.3 --after-pan-y -2.7 --after-rotate 0.6 \
                          --after-noise 6 ;;
+  rc_detail_cut_320x240)
+                       synth cut --width 320 --height 240 --frames 60 --seed 89 --pan-x 2.1 --pan-y 0.8 \
+                         --noise 1 --cut 40 --after-seed 97 --after-pan-x 3.3 --after-pan-y -2.7 \
+                         --after-rotate 0.6 --after-noise 6 ;;
   rc_pan_128x96)       synth camera --width 128 --height 96 --frames 24 --seed 61 \
                          --pan-x 0.75 --pan-y 0.5 --noise 1 ;;
   rc_pan_176x96)       synth camera --width 176 --height 96 --frames 30 --seed 71 \
