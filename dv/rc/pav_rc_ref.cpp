@@ -265,5 +265,15 @@ extern "C" long long pav_rc_ref_end(long long size_bits, int skipped) {
   return filler / 8;
 }
 
+// Rate state after the last request: E, Qp and the sum and count of the window
+extern "C" long long pav_rc_ref_level() { return state.level; }
+extern "C" int       pav_rc_ref_qp_p() { return state.qp_p; }
+extern "C" long long pav_rc_ref_window() {
+  int64_t window = 0;
+  for (int64_t entry : state.history) window += entry;
+  return window;
+}
+extern "C" int pav_rc_ref_count() { return int(state.history.size()); }
+
 extern "C" int pav_rc_ref_capped() { return capped_count; }
 extern "C" int pav_rc_ref_full() { return full_count; }

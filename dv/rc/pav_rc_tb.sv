@@ -39,6 +39,10 @@ module pav_rc_tb
     input int refresh_enable
   );
   import "DPI-C" function void pav_rc_ref_abort();
+  import "DPI-C" function longint pav_rc_ref_level();
+  import "DPI-C" function int pav_rc_ref_qp_p();
+  import "DPI-C" function longint pav_rc_ref_window();
+  import "DPI-C" function int pav_rc_ref_count();
   import "DPI-C" function void pav_rc_ref_header(
     input longint header_bits,
     input int     ipcm_limit
@@ -204,7 +208,7 @@ module pav_rc_tb
     longint expected_filler;
     longint spent;
     longint size;
-    int     per_mb;
+    longint per_mb;
     int     count;
     int     skipped;
     int     header_bits;
@@ -243,6 +247,19 @@ module pav_rc_tb
     if (int'(frame_qp) != expected_qp) begin
       $display("ERROR frame QP %0d, expected %0d (mode %0d)", frame_qp, expected_qp,
                coding.rc_mode);
+      errors++;
+    end
+    // Rate state the picture starts from
+    if (coding.rc_mode != RC_FIXED_QP &&
+        (longint'(dut.u_frame.level) != pav_rc_ref_level() ||
+         int'(dut.u_frame.qp_state) != pav_rc_ref_qp_p() ||
+         (coding.rc_mode == RC_CBR &&
+          (longint'(dut.u_frame.history_sum) != pav_rc_ref_window() ||
+           int'(dut.u_frame.u_history.count) != pav_rc_ref_count())))) begin
+      $display("ERROR rate state E %0d Qp %0d window %0d of %0d, expected E %0d Qp %0d window %0d of %0d",
+               dut.u_frame.level, dut.u_frame.qp_state, dut.u_frame.history_sum,
+               dut.u_frame.u_history.count, pav_rc_ref_level(), pav_rc_ref_qp_p(),
+               pav_rc_ref_window(), pav_rc_ref_count());
       errors++;
     end
     repeat (pick(1, 5)) @(negedge clk);
@@ -290,7 +307,8 @@ module pav_rc_tb
     bits_after = new[count];
     abort_mb = pick(0, count - 1);
     abort_wait = pick(0, 3) == 0 ? pick(0, 4) : pick(5, 90);
-    per_mb = int'(longint'(coding.rc_bitrate) / (longint'(coding.rc_frame_rate) * count));
+    // Held in 64 bits, because the largest rates overflow 32 before the cap
+    per_mb = longint'(coding.rc_bitrate) / (longint'(coding.rc_frame_rate) * count);
     // Sizes follow the QP roughly, as coded pictures do
     per_mb = per_mb * pick(2, 14) / 8;
     if (frame_qp < 24) per_mb = per_mb * 2;
@@ -346,8 +364,8 @@ module pav_rc_tb
       if (int'(rc.mb_qp) > int'(frame.cfg.frame_qp) && !expected_lifted) raised_mbs++;
       if (int'(rc.mb_qp) < int'(frame.cfg.frame_qp)) lowered_mbs++;
       if (rc.mb_force_intra) forced_intra_mbs++;
-      spent += pick(0, 2 * per_mb + 1);
-      if (pick(0, 40) == 0) spent += pick(0, 20 * per_mb + 1);
+      spent += pick(0, int'(2 * per_mb + 1));
+      if (pick(0, 40) == 0) spent += pick(0, int'(20 * per_mb + 1));
       bits_after[n] = spent;
       if (abort_kind == ABORT_MACROBLOCKS && n == abort_mb) break;
     end
@@ -356,12 +374,8 @@ module pav_rc_tb
       repeat (pick(0, 3)) @(negedge clk);
       abort_pulse();
       aborts_early++;
-      repeat (pick(1, 30)) @(negedge clk);
-      frame.frame_active = 1'b0;
-      repeat (200) @(negedge clk);
-      return;
     end
-    while (pushed < count) begin
+    while (abort_kind != ABORT_MACROBLOCKS && pushed < count) begin
       rc.mb_bits_valid = 1'b1;
       rc.mb_bits       = BITS_W'(bits_after[pushed]);
       @(negedge clk);
@@ -369,35 +383,38 @@ module pav_rc_tb
       pushed++;
     end
 
-    // Access unit size, then filler in CBR
-    size = 8 * ((spent + pick(0, 7)) / 8 + pick(8, 60));
-    if (pick(0, 30) == 0) size = 8 * pick(1, 20);
-    if (pick(0, 3) == 0) skipped = pick(count / 2, count);
-    else skipped = pick(0, count / 2);
-    expected_filler = pav_rc_ref_end(size, skipped);
-    rc.frame_bits_valid = 1'b1;
-    rc.frame_bits       = BITS_W'(size);
-    rc.frame_skipped    = (MB_INDEX_W + 1)'(skipped);
-    @(negedge clk);
-    rc.frame_bits_valid = 1'b0;
-    // The update of an aborted picture still runs and gives its filler
-    if (abort_kind == ABORT_AFTER_SIZE) begin
-      fork
-        begin
-          repeat (abort_wait) @(negedge clk);
-          abort_pulse();
-          aborts_late++;
-        end
-      join_none
-    end
-    if (coding.rc_mode == RC_CBR) begin
-      `PAV_RC_WAIT(rc.filler_valid, "filler")
-      if (longint'(rc.filler_bytes) != expected_filler) begin
-        $display("ERROR filler %0d bytes, expected %0d", rc.filler_bytes, expected_filler);
-        errors++;
+    if (abort_kind != ABORT_MACROBLOCKS) begin
+      // Access unit size, then filler in CBR
+      size = 8 * ((spent + pick(0, 7)) / 8 + pick(8, 60));
+      if (pick(0, 30) == 0) size = 8 * pick(1, 20);
+      if (pick(0, 3) == 0) skipped = pick(count / 2, count);
+      else skipped = pick(0, count / 2);
+      expected_filler = pav_rc_ref_end(size, skipped);
+      rc.frame_bits_valid = 1'b1;
+      rc.frame_bits       = BITS_W'(size);
+      rc.frame_skipped    = (MB_INDEX_W + 1)'(skipped);
+      @(negedge clk);
+      rc.frame_bits_valid = 1'b0;
+      // The update of an aborted picture still runs and gives its filler
+      if (abort_kind == ABORT_AFTER_SIZE) begin
+        fork
+          begin
+            repeat (abort_wait) @(negedge clk);
+            abort_pulse();
+            aborts_late++;
+          end
+        join_none
       end
-      if (expected_filler != 0) filler_pictures++;
+      if (coding.rc_mode == RC_CBR) begin
+        `PAV_RC_WAIT(rc.filler_valid, "filler")
+        if (longint'(rc.filler_bytes) != expected_filler) begin
+          $display("ERROR filler %0d bytes, expected %0d", rc.filler_bytes, expected_filler);
+          errors++;
+        end
+        if (expected_filler != 0) filler_pictures++;
+      end
     end
+
     if (abort_kind == ABORT_AFTER_SIZE) begin
       wait fork;
     end
