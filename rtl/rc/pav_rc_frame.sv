@@ -107,6 +107,7 @@ module pav_rc_frame
 
   logic restore;
   logic restore_pending;
+  logic aborted;
   logic take_request;
 
   // A request that meets the end of the previous picture's update waits
@@ -520,7 +521,6 @@ module pav_rc_frame
 
   logic signed [BUFFER_W-1:0] saved_level;
   logic        [    QP_W-1:0] saved_qp;
-  logic                       aborted;
 
   // An aborted picture leaves the rate state as it was at its frame start. An
   // update already running for it finishes first and is then taken back.
