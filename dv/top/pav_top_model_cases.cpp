@@ -197,6 +197,16 @@ int main(int argc, char** argv) {
     if (!wanted) continue;
     ++count;
     std::printf("  run  %s\n", entry.name.c_str());
+    if (entry.group == "rc_sweep") {
+      const JobSpec& job = entry.jobs.front();
+      std::printf("    %s, %zu pictures, %s at %u bit/s, CPB %u bits, %u pictures/s, QP_P %u, QP %u to %u, "
+                  "bound %u, refresh %s, %s\n",
+                  job.sequence.c_str(), entry.jobs.size(), (job.rc_mode & 3u) == 1 ? "CBR" : "VBR", job.rc_bitrate,
+                  job.rc_cpb_size, (job.rc_mode >> 8) & 0xFFu, (job.qp >> 8) & 0x3Fu, (job.qp >> 16) & 0x3Fu,
+                  (job.qp >> 24) & 0x3Fu, (job.rc_mode >> 16) & 0xFu,
+                  (job.gop & pav_regs::kGopRefreshEnable) != 0 ? "on" : "off",
+                  (job.coding & 1u) != 0 ? "CABAC" : "CAVLC");
+    }
     if (rate_control_case(entry)) expect_forced_counts(entry.name);
     std::vector<std::string> errors;
     try {

@@ -490,6 +490,29 @@ void add_rc_cases(std::vector<StreamCase>& cases) {
   reset_cbr.rate.windows = true;
   cases.push_back(reset_cbr);
 
+  // Low frame QP with macroblocks lifted to 51, in pictures that deblocking
+  // leaves unfiltered, so the lifted P_Skip and coded_block_pattern 0
+  // macroblocks meet the source bounds. Both come from the rate sweep (seed 1,
+  // configurations 191 and 211).
+  std::vector<JobSpec> low_vbr = at_rate(sequence_jobs("rc_pan_176x96", 16), kRcModeVbr, 100000, 100000, 10);
+  for (JobSpec& job : low_vbr) {
+    job.qp      = qp(27, 27, 7, 48);
+    job.rc_mode = rc_mode(kRcModeVbr, 10, 3);
+  }
+  StreamCase lifted_vbr     = rc_case("rc_fidelity_vbr_176x96", "rc", low_vbr);
+  lifted_vbr.needs.fidelity = true;
+  lifted_vbr.needs.lifted   = true;
+  cases.push_back(lifted_vbr);
+  std::vector<JobSpec> low_cbr = at_rate(sequence_jobs("rc_pan_96x64", 6), kRcModeCbr, 400000, 60000);
+  for (JobSpec& job : low_cbr) {
+    job.qp      = qp(11, 11, 0, 40);
+    job.rc_mode = rc_mode(kRcModeCbr, 30, 3);
+  }
+  StreamCase lifted_cbr     = rc_case("rc_fidelity_cabac_cbr_96x64", "rc", with_cabac(low_cbr));
+  lifted_cbr.needs.fidelity = true;
+  lifted_cbr.needs.lifted   = true;
+  cases.push_back(lifted_cbr);
+
   // CBR and VBR under CABAC. Ten pictures per second leave five whole
   // one-second windows after the first ten pictures.
   StreamCase cabac_cbr = rc_case("rc_cabac_cbr_pan_128x96", "rc",
@@ -941,21 +964,22 @@ bool unfiltered_picture(const ParsedPicture& picture) {
 }
 
 // Errors of one picture against its source. Levels at the CAVLC clip of 2063
-// exempt their macroblock. A macroblock without mb_qp_delta (P_Skip, or
-// coded_block_pattern 0 and not intra 16x16) was decided and quantized at its
-// rate control QP, which the stream does not carry, and takes QP_Y of its
-// predecessor. Its bound is therefore taken at QP 51, because a macroblock
-// lifted to 51 would otherwise be held to the bound of a low QP_Y.
+// exempt their macroblock. Under CBR and VBR a macroblock without mb_qp_delta
+// (P_Skip, or coded_block_pattern 0 and not intra 16x16) was decided and
+// quantized at its rate control QP, which the stream does not carry, and takes
+// QP_Y of its predecessor. Its bound is therefore taken at QP 51, because a
+// macroblock lifted to 51 would otherwise be held to the bound of a low QP_Y.
 std::vector<std::string> fidelity_errors(const ParsedPicture& picture, const JobSpec& job,
                                          const pav_model::Picture& recon, FidelitySummary& summary) {
   Nv12        source;
   std::string error;
   if (!load_frame(job.sequence, job.frame, source, error)) return {error};
 
+  const bool rate_control = (job.rc_mode & 3u) != kRcModeFixedQp;
   std::vector<pav_model::FidelityMacroblock> list;
   for (const ParsedMacroblock& mb : picture.macroblocks) {
     const bool carries_delta = mb.type == ParsedType::kIntra16x16 || mb.cbp != 0;
-    const bool quantized     = mb.type != ParsedType::kPcm;
+    const bool quantized     = rate_control && mb.type != ParsedType::kPcm;
     pav_model::FidelityMacroblock entry;
     entry.type   = model_type(mb.type);
     entry.qp     = quantized && !carries_delta ? 51 : mb.qp;
