@@ -8,8 +8,9 @@ Purchase-AVC Design Review Findings
 The architecture was reviewed before design work by working concrete cases
 through it: requests that meet on the same state, full queues, errors and
 resets in mid-operation, and its cycle and traffic budgets. A second pass over
-the plan and the requirements added the findings R9 to R14, and the integration
-of the CABAC path added R15 and R16. Each finding is
+the plan and the requirements added the findings R9 to R14, the integration
+of the CABAC path added R15 and R16, and the review of the one-second band of
+CBR added R17. Each finding is
 kept below with its failing case, severity, the fix and the test or run that
 covers it. A finding whose test needs a part that is not built yet says so.
 
@@ -235,3 +236,24 @@ The findings are listed in the following table.
        modes. test-ec-cabac compares the value of every forwarded mark with
        the model's shifts and written bits. The CABAC cases of the group rc
        run CBR and VBR on the design against the model.
+   * - R17
+     - A hard limit on each picture from the 5% band, built on the reserve
+       of the frame bit limit (seven macroblocks of 3,200 bits plus the
+       reserves a(k)). At 320x240, 30 pictures per second and 384 kbit/s,
+       the room left by 29 pictures on target is about 32 kbit, below the
+       reserve, so every P picture would be lifted to QP 51 and forced
+       after five macroblocks.
+     - high
+     - No hard limit from the band. The window cap of each CBR target
+       (encoder specification section 9.4) has a floor of R/16, and a
+       target squeezed below its natural value raises the frame QP by one
+       for every sixth of an octave, so the window returns to the band as
+       fast as the QP limits allow. The CPB rules of section 9.5 stay hard.
+     - rc_cbr_detail_after_static_320x240 and rc_cbr_detail_cut_320x240
+       of make test-top-rc-long report the worst window and the windows
+       out of the band, on the model and on the design, with the CPB
+       check. On the model the worst window went from +64.16% to +55.82%
+       (20 of 21 windows out before and after) at the detailed scene after
+       the static one, and from +26.36% to +26.15% (10 and then 8 windows
+       out) at the cut between detailed scenes. The windows that hold the
+       cut picture and the static pictures before it stay out of the band.

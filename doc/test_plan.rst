@@ -248,7 +248,12 @@ follows:
 * in every picture where no edge is filtered, the reconstruction (the
   design's, or the model's in ``make test-top-cases-model``) is within the
   source bounds of section 2, with the macroblock types, QP_Y and levels of
-  the harness's parse. The cases qp0_mandelbrot, qp0_testsrc,
+  the harness's parse. Under CBR and VBR a macroblock without mb_qp_delta
+  (P_Skip, or coded_block_pattern 0 and not intra 16x16) is held to the
+  bounds of QP 51,
+  because it was decided at its rate control QP, which the stream does not
+  carry, and a macroblock lifted to 51 takes the lower QP_Y of its
+  predecessor. The cases qp0_mandelbrot, qp0_testsrc,
   unfiltered_testsrc, unfiltered_pan_crop, skip_half_sample_stripes and
   intra4_directions_qp6 fail when no picture was checked.
 
@@ -668,8 +673,12 @@ are the following:
   RC_MODE.FRAME_RATE), filler included, are within 5% of RC_BITRATE, for
   every window that starts 10 or more pictures after the settings took
   effect.
-* Forced modes. Every case of the groups ``rate``, ``rc``, ``rc_long`` and
-  ``rc_random``, and any other case that codes under CBR or VBR, counts the
+* Aborts and resets. An aborted picture never reaches the decoder, so the
+  CPB and the windows run over the other pictures in order, and a reset
+  starts them again. A case with an abort or a reset takes only these two
+  checks, and with windows checked it fails when no whole window remains.
+* Forced modes. Every case of the groups ``rate``, ``rc``, ``rc_accept``,
+  ``rc_long``, ``rc_random`` and ``rc_sweep``, and any other case that codes under CBR or VBR, counts the
   pictures that hold a forced macroblock, the forced P_Skip and forced intra
   16x16 macroblocks and the macroblocks lifted to QP 51. The counts are taken
   from the model's record of each macroblock, which carries a forced and a
@@ -721,6 +730,8 @@ rc_pan_320x240                   NumPy camera, seed 41             60     (1.35,
 rc_static_after_pan_320x240      NumPy cut at 20, seeds 43 and 47  60     (2.1, 0.8), noise 1, then static
 rc_detail_after_static_320x240   NumPy cut at 40, seeds 53 and 59  60     static, then (3.3, -2.7),
                                                                           0.6 degree, noise 6
+rc_detail_cut_320x240            NumPy cut at 40, seeds 89 and 97  60     (2.1, 0.8), noise 1, then
+                                                                          (3.3, -2.7), 0.6 degree, noise 6
 rc_pan_128x96                    NumPy camera, seed 61             24     (0.75, 0.5), noise 1
 rc_pan_176x96                    NumPy camera, seed 71             30     (2.5, -0.5), noise 1
 rc_pan_96x64                     NumPy camera, seed 67             6      (-1.5, 0.25), noise 1
@@ -736,20 +747,26 @@ The cases are listed in the following table. Every rate case but the random
 reconfiguration cases runs at 30 pictures per second with MB_QP_BOUND 2, and
 the rate of a case is RC_BITRATE with RC_CPB_SIZE equal to it unless stated.
 The groups ``rc`` and ``rc_random`` run in ``make test-top-streams`` (``make
-test-top-rc-group`` and ``make test-top-rc-random``). The group
-``rc_long`` runs on the model and then on the design in ``make
-test-top-rc-long``, which is not part of ``make test`` because of its run
-time.
+test-top-rc-group`` and ``make test-top-rc-random``). The CBR acceptance
+case, rc_cbr_pan_320x240, has the group ``rc_accept`` and runs in ``make
+test`` as ``make test-top-rc-accept``. It and the group ``rc_long`` run on a
+design build without coverage, which keeps every check of the harness and
+the random initial state. ``make test-top-cases-model`` runs the acceptance
+case on the model. The group ``rc_long`` runs on the model and then on the
+design in ``make test-top-rc-long``, which is not part of ``make test``
+because of its run time.
 
 ==================================== ========= ===================================================== ==============
 Case                                 Group     Stimulus                                              Checks
 ==================================== ========= ===================================================== ==============
-rc_cbr_pan_320x240                   rc_long   rc_pan_320x240, CBR at 500 kbit/s                     CPB, windows
+rc_cbr_pan_320x240                   rc_accept rc_pan_320x240, CBR at 500 kbit/s                     CPB, windows
 rc_cbr_static_after_pan_320x240      rc_long   rc_static_after_pan_320x240, CBR at 300 kbit/s. The   CPB, windows
                                                pan leaves the CPB short of full (211 of 300 kbit
                                                before the cut in the model's stream), and filler
                                                must then hold the static scene in the band
 rc_cbr_detail_after_static_320x240   rc_long   rc_detail_after_static_320x240, CBR at 300 kbit/s     CPB
+rc_cbr_detail_cut_320x240            rc_long   rc_detail_cut_320x240, CBR at 300 kbit/s, the cut     CPB
+                                               coded as a P picture
 rc_vbr_peak_320x240                  rc_long   rc_detail_after_static_320x240, VBR at a peak of      CPB
                                                300 kbit/s
 rc_cabac_cbr_pan_320x240             rc_long   rc_pan_320x240 under CABAC, CBR at 500 kbit/s         CPB, windows
@@ -785,6 +802,20 @@ rc_forced_vbr_quiet_176x144          rc        as rc_forced_cbr_quiet_176x144 un
                                                without refresh
 rc_forced_cbr_cut_128x96             rc        rc_cut_128x96, CBR at 30 kbit/s, CPB 39 kbit, CAVLC,  CPB, forced
                                                FORCE_IDR at the cut (frame 8), without refresh
+rc_abort_cbr_128x96                  rc        rc_pan_128x96, CBR at 100 kbit/s and 10 pictures per  CPB, windows
+                                               second, SLVERR on a source read in the middle of
+                                               frame 12
+rc_abort_vbr_128x96                  rc        rc_pan_128x96, VBR at a peak of 150 kbit/s, SLVERR    CPB
+                                               on a reconstruction write in the middle of frame 12
+rc_reset_cbr_128x96                  rc        six frames of rc_pan_128x96 and then all 24, CBR at   CPB, windows
+                                               100 kbit/s and 10 pictures per second, reset in the
+                                               middle of frame 5
+rc_fidelity_vbr_176x96               rc        16 frames of rc_pan_176x96, VBR at 100 kbit/s and 10  CPB, source
+                                               pictures per second, QP_P 27, QP 7 to 48,
+                                               MB_QP_BOUND 3, which lifts macroblocks to 51 in
+                                               pictures at QP 15
+rc_fidelity_cabac_cbr_96x64          rc        rc_pan_96x64 under CABAC, CBR at 400 kbit/s, CPB 60   CPB, source
+                                               kbit, QP_I and QP_P 11, QP 0 to 40, MB_QP_BOUND 3
 rc_reconfig_random_7                 rc_random 24 jobs drawn from seed 7, four queued ahead          settings,
                                                                                                      refresh, CPB,
                                                                                                      changes
