@@ -859,10 +859,12 @@ or VBR, because it would otherwise leave no trace in the stream. The CPB
 sizes keep these pictures clear of the frame bit limit, so the cases check
 the changes and the forced-mode cases check the limit.
 
-In the cut sequences the detailed scene is far over its picture target, so
-the one-second band may be left for up to a second at the cut. Only the CPB
-is checked there. Each CABAC case holds one I_PCM macroblock in the model's
-stream, so the bit count of rate control crosses an engine restart.
+In the cut sequences the detailed scene is far over its picture target, and
+the windows that hold the cut picture and the pictures before it leave the
+band whatever the later targets are. Only the CPB is checked there, and the
+worst window and the number of windows out of the band are reported. Each
+CABAC case holds one I_PCM macroblock in the model's stream, so the bit count
+of rate control crosses an engine restart.
 
 ``make test-model-rate`` runs CBR cases of the same kind on the model alone
 (section 2), on sequences of its own.
@@ -872,36 +874,74 @@ them in the model step of ``make test-top-rc-long`` and in ``make
 test-top-cases-model``, are given in the following table. The lowest
 fullness is that of the decoder's buffer after a removal, out of
 RC_CPB_SIZE. All-skip pictures are P pictures in which every macroblock is
-P_Skip, which a static scene gives without any forcing.
+P_Skip, which a static scene gives without any forcing. The design's streams
+of the CAVLC cases are the same bytes.
 
 ==================================== ================= =================== ================ ====== ========
 Case                                 Worst window      Lowest fullness     Filler           Forced All-skip
                                                        (bits)              (bytes, units)          pictures
 ==================================== ================= =================== ================ ====== ========
-rc_cbr_pan_320x240                   -3.12%            394,482 of 500,000  1,541 in 14      0      0
-rc_cbr_static_after_pan_320x240      -3.12%            126,712 of 300,000  34,194 in 22     0      21
-rc_cbr_detail_after_static_320x240   +64.16%, not      71,656 of 300,000   35,936 in 22     0      27
+rc_cbr_pan_320x240                   -2.22%            394,482 of 500,000  24 in 1          0      0
+rc_cbr_static_after_pan_320x240      -3.12%            126,712 of 300,000  28,025 in 17     0      19
+rc_cbr_detail_after_static_320x240   +55.82%, 20 of    73,400 of 300,000   35,936 in 22     0      27
+                                     21 out, not
                                      checked
+rc_cbr_detail_cut_320x240            +26.15%, 8 of 21  101,504 of 300,000  2,118 in 8       0      0
+                                     out, not checked
 rc_vbr_peak_320x240                  none              71,488 of 300,000   none             0      29
 rc_vbr_peak_128x96                   none              57,733 of 60,000    none             0      0
-rc_cabac_cbr_pan_320x240             -2.42%            406,602 of 500,000  1,428 in 1       0      0
-rc_cabac_cbr_pan_128x96              +3.34%            87,672 of 100,000   4,201 in 12      0      0
+rc_cabac_cbr_pan_320x240             -3.01%            406,602 of 500,000  1,458 in 1       0      0
+rc_cabac_cbr_pan_128x96              -3.12%            87,672 of 100,000   3,577 in 9       0      0
 rc_cabac_vbr_pan_128x96              none              79,128 of 150,000   none             0      0
+rc_abort_cbr_128x96                  -3.12%            82,360 of 100,000   4,426 in 12      0      0
+rc_abort_vbr_128x96                  none              65,384 of 150,000   none             0      0
+rc_reset_cbr_128x96                  -3.12%            88,080 of 100,000   4,608 in 13      0      0
 ==================================== ================= =================== ================ ====== ========
+
+The window figures of the two cut cases before and after the window raise
+of the frame QP (encoder specification, section 9.4) are given in the
+following table, for the model's streams of ``make test-top-rc-long`` and
+of ``make test-model-rate``. The windows start at picture 10 or later. In
+each cut case the worst window is the one that ends with the cut picture,
+which no later target can change.
+
+==================================== =================== =================== =========================
+Case                                 Before              After               Target
+==================================== =================== =================== =========================
+rc_cbr_detail_after_static_320x240   +64.16%, 20 of 21   +55.82%, 20 of 21   within 5%, not met
+rc_cbr_detail_cut_320x240            +26.36%, 10 of 21   +26.15%, 8 of 21    within 5%, not met
+cbr_detail_after_static_300k         +40.25%, 30 of 51   +27.32%, 19 of 51   reported only
+cbr_detail_cut_300k                  +33.03%, 12 of 21   +32.70%, 10 of 21   reported only
+==================================== =================== =================== =========================
+
+``make test-top-rc-sweep`` draws rate configurations from a seed (mode, bit
+rate from 20 to 800 kbit/s, CPB size from 30 to 1,000 kbit, 5 to 60
+pictures per second, QP_MIN, QP_MAX and QP_P, MB_QP_BOUND 0 to 6, refresh
+and entropy mode) and codes each on 6 to 16 pictures of rc_pan_128x96,
+rc_pan_96x64, rc_quiet_128x96, rc_cut_128x96 or rc_pan_176x96 on the model,
+with the decoder, source, CPB and refresh checks. It is not part of ``make
+check``. Seed 1 with 300 configurations passes in 4 min 46 s. With the
+stream fidelity check as it was before the bound at QP 51 for macroblocks
+without mb_qp_delta, five of them failed (configurations 57, 191, 208, 211
+and 247, each with macroblocks lifted to 51 in unfiltered pictures at QP 11
+to 15). Configurations 191 and 211 are the cases rc_fidelity_vbr_176x96 and
+rc_fidelity_cabac_cbr_96x64 of the group ``rc``.
 
 The forced and lifted counts of the model's streams, as ``make
 test-top-rc-group`` and the model step of ``make test-top-rc-long`` print
 them, are given in the following table. The other rate cases of the groups
-``rate``, ``rc``, ``rc_long`` and ``rc_random`` have no forced or lifted
-macroblock.
+``rate``, ``rc``, ``rc_accept``, ``rc_long`` and ``rc_random`` have no
+forced or lifted macroblock.
 
 ==================================== ======== ======== ======== ======== ======== ========
 Case                                 Pictures Forced   Forced   Forced   Lifted   Lifted
                                               pictures P_Skip   intra    pictures to 51
 ==================================== ======== ======== ======== ======== ======== ========
-rc_cbr_detail_after_static_320x240   60       0        0        0        2        281
 rc_vbr_peak_320x240                  60       0        0        0        3        659
 rc_vbr_peak_128x96                   24       0        0        0        24       1,033
+rc_abort_vbr_128x96                  24       0        0        0        11       154
+rc_fidelity_vbr_176x96               16       0        0        0        7        214
+rc_fidelity_cabac_cbr_96x64          6        0        0        0        6        96
 rc_forced_cbr_quiet_128x96           16       16       301      141      16       326
 rc_forced_vbr_quiet_128x96           16       16       302      143      16       323
 rc_forced_cbr_quiet_176x144          12       12       561      206      12       421
