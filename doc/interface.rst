@@ -348,8 +348,8 @@ where the frame bit limit lifts it to 51. The
 CPB model starts empty, with QP_P as the P frame QP, after reset and at the
 first frame whose RC_MODE, RC_BITRATE or RC_CPB_SIZE differs from the previous
 frame's. An aborted frame leaves the model as the frame before it left it,
-unless the abort comes after the frame's last slice byte, in which case the
-frame counts with its full size.
+wherever the abort falls, because software drops the frame's bytes and no
+decoder sees them (encoder specification, section 9.4).
 
 The filler data NAL unit is written into the ring after the slice and counts
 in STAT_BYTES. STAT_INFO.QP holds the frame QP, which is the slice QP.
