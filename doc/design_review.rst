@@ -9,8 +9,8 @@ The architecture was reviewed before design work by working concrete cases
 through it: requests that meet on the same state, full queues, errors and
 resets in mid-operation, and its cycle and traffic budgets. A second pass over
 the plan and the requirements added the findings R9 to R14, and the integration
-of the CABAC path added R15 and R16. The exact CABAC I_PCM check added R17
-to R22. Each finding is
+of the CABAC path added R15 and R16. The exact CABAC I_PCM check and the
+one-second band of CBR added R17 to R22. Each finding is
 kept below with its failing case, severity, the fix and the test or run that
 covers it. A finding whose test needs a part that is not built yet says so.
 
@@ -256,16 +256,26 @@ The findings are listed in the following table.
        design, bit exact with the model and decoded by ffmpeg (test plan,
        section 3.5.1).
    * - R18
-     - A hard per-picture limit from the 5% band, using the frame bit
-       limit's reserve, lifted every P picture of a low-rate 320x240 CBR
-       stream to QP 51 and forced macroblocks after five.
+     - A hard limit on each picture from the 5% band, built on the reserve
+       of the frame bit limit (seven macroblocks of 3,200 bits plus the
+       reserves a(k)). At 320x240, 30 pictures per second and 384 kbit/s,
+       the room left by 29 pictures on target is about 32 kbit, below the
+       reserve, so every P picture would be lifted to QP 51 and forced
+       after five macroblocks.
      - high
-     - No hard band limit. Picture targets take the trailing window into
-       account, and the CPB rules stay hard (encoder specification,
-       section 9).
-     - Not run with this change. The worst window after a detailed-after-
-       static cut and a detailed-to-detailed cut, on the model and the
-       design, belongs to the rate control change of section 9.
+     - No hard limit from the band. The window cap of each CBR target
+       (encoder specification section 9.4) has a floor of R/16, and a
+       target squeezed below its natural value raises the frame QP by one
+       for every sixth of an octave, so the window returns to the band as
+       fast as the QP limits allow. The CPB rules of section 9.5 stay hard.
+     - rc_cbr_detail_after_static_320x240 and rc_cbr_detail_cut_320x240
+       of make test-top-rc-long report the worst window and the windows
+       out of the band, on the model and on the design, with the CPB
+       check. On the model the worst window went from +64.16% to +55.82%
+       (20 of 21 windows out before and after) at the detailed scene after
+       the static one, and from +26.36% to +26.15% (10 and then 8 windows
+       out) at the cut between detailed scenes. The windows that hold the
+       cut picture and the static pictures before it stay out of the band.
    * - R19
      - With the bytes of a flagged macroblock held back from the ring's
        write pointer, a 256-byte ring read at once could not take the

@@ -256,7 +256,12 @@ follows:
 * in every picture where no edge is filtered, the reconstruction (the
   design's, or the model's in ``make test-top-cases-model``) is within the
   source bounds of section 2, with the macroblock types, QP_Y and levels of
-  the harness's parse. The cases qp0_mandelbrot, qp0_testsrc,
+  the harness's parse. Under CBR and VBR a macroblock without mb_qp_delta
+  (P_Skip, or coded_block_pattern 0 and not intra 16x16) is held to the
+  bounds of QP 51,
+  because it was decided at its rate control QP, which the stream does not
+  carry, and a macroblock lifted to 51 takes the lower QP_Y of its
+  predecessor. The cases qp0_mandelbrot, qp0_testsrc,
   unfiltered_testsrc, unfiltered_pan_crop, skip_half_sample_stripes and
   intra4_directions_qp6 fail when no picture was checked.
 
@@ -791,8 +796,12 @@ are the following:
   RC_MODE.FRAME_RATE), filler included, are within 5% of RC_BITRATE, for
   every window that starts 10 or more pictures after the settings took
   effect.
-* Forced modes. Every case of the groups ``rate``, ``rc``, ``rc_long`` and
-  ``rc_random``, and any other case that codes under CBR or VBR, counts the
+* Aborts and resets. An aborted picture never reaches the decoder, so the
+  CPB and the windows run over the other pictures in order, and a reset
+  starts them again. A case with an abort or a reset takes only these two
+  checks, and with windows checked it fails when no whole window remains.
+* Forced modes. Every case of the groups ``rate``, ``rc``, ``rc_accept``,
+  ``rc_long``, ``rc_random`` and ``rc_sweep``, and any other case that codes under CBR or VBR, counts the
   pictures that hold a forced macroblock, the forced P_Skip and forced intra
   16x16 macroblocks and the macroblocks lifted to QP 51. The counts are taken
   from the model's record of each macroblock, which carries a forced and a
@@ -844,6 +853,8 @@ rc_pan_320x240                   NumPy camera, seed 41             60     (1.35,
 rc_static_after_pan_320x240      NumPy cut at 20, seeds 43 and 47  60     (2.1, 0.8), noise 1, then static
 rc_detail_after_static_320x240   NumPy cut at 40, seeds 53 and 59  60     static, then (3.3, -2.7),
                                                                           0.6 degree, noise 6
+rc_detail_cut_320x240            NumPy cut at 40, seeds 89 and 97  60     (2.1, 0.8), noise 1, then
+                                                                          (3.3, -2.7), 0.6 degree, noise 6
 rc_pan_128x96                    NumPy camera, seed 61             24     (0.75, 0.5), noise 1
 rc_pan_176x96                    NumPy camera, seed 71             30     (2.5, -0.5), noise 1
 rc_pan_96x64                     NumPy camera, seed 67             6      (-1.5, 0.25), noise 1
@@ -859,20 +870,26 @@ The cases are listed in the following table. Every rate case but the random
 reconfiguration cases runs at 30 pictures per second with MB_QP_BOUND 2, and
 the rate of a case is RC_BITRATE with RC_CPB_SIZE equal to it unless stated.
 The groups ``rc`` and ``rc_random`` run in ``make test-top-streams`` (``make
-test-top-rc-group`` and ``make test-top-rc-random``). The group
-``rc_long`` runs on the model and then on the design in ``make
-test-top-rc-long``, which is not part of ``make test`` because of its run
-time.
+test-top-rc-group`` and ``make test-top-rc-random``). The CBR acceptance
+case, rc_cbr_pan_320x240, has the group ``rc_accept`` and runs in ``make
+test`` as ``make test-top-rc-accept``. It and the group ``rc_long`` run on a
+design build without coverage, which keeps every check of the harness and
+the random initial state. ``make test-top-cases-model`` runs the acceptance
+case on the model. The group ``rc_long`` runs on the model and then on the
+design in ``make test-top-rc-long``, which is not part of ``make test``
+because of its run time.
 
 ==================================== ========= ===================================================== ==============
 Case                                 Group     Stimulus                                              Checks
 ==================================== ========= ===================================================== ==============
-rc_cbr_pan_320x240                   rc_long   rc_pan_320x240, CBR at 500 kbit/s                     CPB, windows
+rc_cbr_pan_320x240                   rc_accept rc_pan_320x240, CBR at 500 kbit/s                     CPB, windows
 rc_cbr_static_after_pan_320x240      rc_long   rc_static_after_pan_320x240, CBR at 300 kbit/s. The   CPB, windows
                                                pan leaves the CPB short of full (211 of 300 kbit
                                                before the cut in the model's stream), and filler
                                                must then hold the static scene in the band
 rc_cbr_detail_after_static_320x240   rc_long   rc_detail_after_static_320x240, CBR at 300 kbit/s     CPB
+rc_cbr_detail_cut_320x240            rc_long   rc_detail_cut_320x240, CBR at 300 kbit/s, the cut     CPB
+                                               coded as a P picture
 rc_vbr_peak_320x240                  rc_long   rc_detail_after_static_320x240, VBR at a peak of      CPB
                                                300 kbit/s
 rc_cabac_cbr_pan_320x240             rc_long   rc_pan_320x240 under CABAC, CBR at 500 kbit/s         CPB, windows
@@ -908,6 +925,20 @@ rc_forced_vbr_quiet_176x144          rc        as rc_forced_cbr_quiet_176x144 un
                                                without refresh
 rc_forced_cbr_cut_128x96             rc        rc_cut_128x96, CBR at 30 kbit/s, CPB 39 kbit, CAVLC,  CPB, forced
                                                FORCE_IDR at the cut (frame 8), without refresh
+rc_abort_cbr_128x96                  rc        rc_pan_128x96, CBR at 100 kbit/s and 10 pictures per  CPB, windows
+                                               second, SLVERR on a source read in the middle of
+                                               frame 12
+rc_abort_vbr_128x96                  rc        rc_pan_128x96, VBR at a peak of 150 kbit/s, SLVERR    CPB
+                                               on a reconstruction write in the middle of frame 12
+rc_reset_cbr_128x96                  rc        six frames of rc_pan_128x96 and then all 24, CBR at   CPB, windows
+                                               100 kbit/s and 10 pictures per second, reset in the
+                                               middle of frame 5
+rc_fidelity_vbr_176x96               rc        16 frames of rc_pan_176x96, VBR at 100 kbit/s and 10  CPB, source
+                                               pictures per second, QP_P 27, QP 7 to 48,
+                                               MB_QP_BOUND 3, which lifts macroblocks to 51 in
+                                               pictures at QP 15
+rc_fidelity_cabac_cbr_96x64          rc        rc_pan_96x64 under CABAC, CBR at 400 kbit/s, CPB 60   CPB, source
+                                               kbit, QP_I and QP_P 11, QP 0 to 40, MB_QP_BOUND 3
 rc_reconfig_random_7                 rc_random 24 jobs drawn from seed 7, four queued ahead          settings,
                                                                                                      refresh, CPB,
                                                                                                      changes
@@ -951,10 +982,12 @@ or VBR, because it would otherwise leave no trace in the stream. The CPB
 sizes keep these pictures clear of the frame bit limit, so the cases check
 the changes and the forced-mode cases check the limit.
 
-In the cut sequences the detailed scene is far over its picture target, so
-the one-second band may be left for up to a second at the cut. Only the CPB
-is checked there. Each CABAC case holds one I_PCM macroblock in the model's
-stream, so the bit count of rate control crosses an engine restart.
+In the cut sequences the detailed scene is far over its picture target, and
+the windows that hold the cut picture and the pictures before it leave the
+band whatever the later targets are. Only the CPB is checked there, and the
+worst window and the number of windows out of the band are reported. Each
+CABAC case holds one I_PCM macroblock in the model's stream, so the bit count
+of rate control crosses an engine restart.
 
 ``make test-model-rate`` runs CBR cases of the same kind on the model alone
 (section 2), on sequences of its own.
@@ -964,36 +997,74 @@ them in the model step of ``make test-top-rc-long`` and in ``make
 test-top-cases-model``, are given in the following table. The lowest
 fullness is that of the decoder's buffer after a removal, out of
 RC_CPB_SIZE. All-skip pictures are P pictures in which every macroblock is
-P_Skip, which a static scene gives without any forcing.
+P_Skip, which a static scene gives without any forcing. The design's streams
+of the CAVLC cases are the same bytes.
 
 ==================================== ================= =================== ================ ====== ========
 Case                                 Worst window      Lowest fullness     Filler           Forced All-skip
                                                        (bits)              (bytes, units)          pictures
 ==================================== ================= =================== ================ ====== ========
-rc_cbr_pan_320x240                   -3.12%            394,482 of 500,000  1,541 in 14      0      0
-rc_cbr_static_after_pan_320x240      -3.12%            126,712 of 300,000  34,194 in 22     0      21
-rc_cbr_detail_after_static_320x240   +64.16%, not      71,656 of 300,000   35,936 in 22     0      27
+rc_cbr_pan_320x240                   -2.22%            394,482 of 500,000  24 in 1          0      0
+rc_cbr_static_after_pan_320x240      -3.12%            126,712 of 300,000  28,025 in 17     0      19
+rc_cbr_detail_after_static_320x240   +55.82%, 20 of    73,400 of 300,000   35,936 in 22     0      27
+                                     21 out, not
                                      checked
+rc_cbr_detail_cut_320x240            +26.15%, 8 of 21  101,504 of 300,000  2,118 in 8       0      0
+                                     out, not checked
 rc_vbr_peak_320x240                  none              71,488 of 300,000   none             0      29
 rc_vbr_peak_128x96                   none              57,733 of 60,000    none             0      0
-rc_cabac_cbr_pan_320x240             -2.42%            406,602 of 500,000  1,428 in 1       0      0
-rc_cabac_cbr_pan_128x96              +3.34%            87,672 of 100,000   4,201 in 12      0      0
+rc_cabac_cbr_pan_320x240             -3.01%            406,602 of 500,000  1,458 in 1       0      0
+rc_cabac_cbr_pan_128x96              -3.12%            87,672 of 100,000   3,577 in 9       0      0
 rc_cabac_vbr_pan_128x96              none              79,128 of 150,000   none             0      0
+rc_abort_cbr_128x96                  -3.12%            82,360 of 100,000   4,426 in 12      0      0
+rc_abort_vbr_128x96                  none              65,384 of 150,000   none             0      0
+rc_reset_cbr_128x96                  -3.12%            88,080 of 100,000   4,608 in 13      0      0
 ==================================== ================= =================== ================ ====== ========
+
+The window figures of the two cut cases before and after the window raise
+of the frame QP (encoder specification, section 9.4) are given in the
+following table, for the model's streams of ``make test-top-rc-long`` and
+of ``make test-model-rate``. The windows start at picture 10 or later. In
+each cut case the worst window is the one that ends with the cut picture,
+which no later target can change.
+
+==================================== =================== =================== =========================
+Case                                 Before              After               Target
+==================================== =================== =================== =========================
+rc_cbr_detail_after_static_320x240   +64.16%, 20 of 21   +55.82%, 20 of 21   within 5%, not met
+rc_cbr_detail_cut_320x240            +26.36%, 10 of 21   +26.15%, 8 of 21    within 5%, not met
+cbr_detail_after_static_300k         +40.25%, 30 of 51   +27.32%, 19 of 51   reported only
+cbr_detail_cut_300k                  +33.03%, 12 of 21   +32.70%, 10 of 21   reported only
+==================================== =================== =================== =========================
+
+``make test-top-rc-sweep`` draws rate configurations from a seed (mode, bit
+rate from 20 to 800 kbit/s, CPB size from 30 to 1,000 kbit, 5 to 60
+pictures per second, QP_MIN, QP_MAX and QP_P, MB_QP_BOUND 0 to 6, refresh
+and entropy mode) and codes each on 6 to 16 pictures of rc_pan_128x96,
+rc_pan_96x64, rc_quiet_128x96, rc_cut_128x96 or rc_pan_176x96 on the model,
+with the decoder, source, CPB and refresh checks. It is not part of ``make
+check``. Seed 1 with 300 configurations passes in 4 min 46 s. With the
+stream fidelity check as it was before the bound at QP 51 for macroblocks
+without mb_qp_delta, five of them failed (configurations 57, 191, 208, 211
+and 247, each with macroblocks lifted to 51 in unfiltered pictures at QP 11
+to 15). Configurations 191 and 211 are the cases rc_fidelity_vbr_176x96 and
+rc_fidelity_cabac_cbr_96x64 of the group ``rc``.
 
 The forced and lifted counts of the model's streams, as ``make
 test-top-rc-group`` and the model step of ``make test-top-rc-long`` print
 them, are given in the following table. The other rate cases of the groups
-``rate``, ``rc``, ``rc_long`` and ``rc_random`` have no forced or lifted
-macroblock.
+``rate``, ``rc``, ``rc_accept``, ``rc_long`` and ``rc_random`` have no
+forced or lifted macroblock.
 
 ==================================== ======== ======== ======== ======== ======== ========
 Case                                 Pictures Forced   Forced   Forced   Lifted   Lifted
                                               pictures P_Skip   intra    pictures to 51
 ==================================== ======== ======== ======== ======== ======== ========
-rc_cbr_detail_after_static_320x240   60       0        0        0        2        281
 rc_vbr_peak_320x240                  60       0        0        0        3        659
 rc_vbr_peak_128x96                   24       0        0        0        24       1,033
+rc_abort_vbr_128x96                  24       0        0        0        11       154
+rc_fidelity_vbr_176x96               16       0        0        0        7        214
+rc_fidelity_cabac_cbr_96x64          6        0        0        0        6        96
 rc_forced_cbr_quiet_128x96           16       16       301      141      16       326
 rc_forced_vbr_quiet_128x96           16       16       302      143      16       323
 rc_forced_cbr_quiet_176x144          12       12       561      206      12       421

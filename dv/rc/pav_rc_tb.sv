@@ -38,6 +38,11 @@ module pav_rc_tb
     input int height_mbs,
     input int refresh_enable
   );
+  import "DPI-C" function void pav_rc_ref_abort();
+  import "DPI-C" function longint pav_rc_ref_level();
+  import "DPI-C" function int pav_rc_ref_qp_p();
+  import "DPI-C" function longint pav_rc_ref_window();
+  import "DPI-C" function int pav_rc_ref_count();
   import "DPI-C" function void pav_rc_ref_header(
     input longint header_bits,
     input int     ipcm_limit
@@ -178,14 +183,32 @@ module pav_rc_tb
     end
   endtask
 
-  task automatic run_picture(input bit idr);
+  // Abort of the picture: none, among its macroblocks, or some cycles after
+  // its access unit size
+  typedef enum int {
+    ABORT_NONE,
+    ABORT_MACROBLOCKS,
+    ABORT_AFTER_SIZE
+  } abort_kind_e;
+
+  int aborts_early;
+  int aborts_late;
+
+  task automatic abort_pulse();
+    frame.abort = 1'b1;
+    @(negedge clk);
+    frame.abort = 1'b0;
+    pav_rc_ref_abort();
+  endtask
+
+  task automatic run_picture(input bit idr, input abort_kind_e abort_kind = ABORT_NONE);
     int     expected_qp;
     logic [QP_W-1:0] frame_qp;
     int     expected_mb;
     longint expected_filler;
     longint spent;
     longint size;
-    int     per_mb;
+    longint per_mb;
     int     count;
     int     skipped;
     int     header_bits;
@@ -196,6 +219,9 @@ module pav_rc_tb
     bit     expected_lifted;
     longint request_cycle;
     bit     push;
+    bit     header_sent;
+    int     abort_mb;
+    int     abort_wait;
 
     // Frame QP
     coding.refresh_enable = 1'(pick(0, 2) != 0);
@@ -221,6 +247,19 @@ module pav_rc_tb
     if (int'(frame_qp) != expected_qp) begin
       $display("ERROR frame QP %0d, expected %0d (mode %0d)", frame_qp, expected_qp,
                coding.rc_mode);
+      errors++;
+    end
+    // Rate state the picture starts from
+    if (coding.rc_mode != RC_FIXED_QP &&
+        (longint'(dut.u_frame.level) != pav_rc_ref_level() ||
+         int'(dut.u_frame.qp_state) != pav_rc_ref_qp_p() ||
+         (coding.rc_mode == RC_CBR &&
+          (longint'(dut.u_frame.history_sum) != pav_rc_ref_window() ||
+           int'(dut.u_frame.u_history.count) != pav_rc_ref_count())))) begin
+      $display("ERROR rate state E %0d Qp %0d window %0d of %0d, expected E %0d Qp %0d window %0d of %0d",
+               dut.u_frame.level, dut.u_frame.qp_state, dut.u_frame.history_sum,
+               dut.u_frame.u_history.count, pav_rc_ref_level(), pav_rc_ref_qp_p(),
+               pav_rc_ref_window(), pav_rc_ref_count());
       errors++;
     end
     repeat (pick(1, 5)) @(negedge clk);
@@ -251,6 +290,7 @@ module pav_rc_tb
     header_wait = pick(0, 3) == 0 ? pick(20, 120) : pick(0, 4);
     if (prompt_header) header_wait = 0;
     pav_rc_ref_header(header_bits, int'(coding.ipcm_limit));
+    header_sent = 1'b0;
     fork
       begin
         repeat (header_wait) @(negedge clk);
@@ -258,13 +298,17 @@ module pav_rc_tb
         rc.hdr_bits       = BITS_W'(header_bits);
         @(negedge clk);
         rc.hdr_bits_valid = 1'b0;
+        header_sent = 1'b1;
       end
     join_none
 
     // Macroblocks with bits(k) pushed D behind, sometimes early
     count  = width_mbs * height_mbs;
     bits_after = new[count];
-    per_mb = int'(longint'(coding.rc_bitrate) / (longint'(coding.rc_frame_rate) * count));
+    abort_mb = pick(0, count - 1);
+    abort_wait = pick(0, 3) == 0 ? pick(0, 4) : pick(5, 90);
+    // Held in 64 bits, because the largest rates overflow 32 before the cap
+    per_mb = longint'(coding.rc_bitrate) / (longint'(coding.rc_frame_rate) * count);
     // Sizes follow the QP roughly, as coded pictures do
     per_mb = per_mb * pick(2, 14) / 8;
     if (frame_qp < 24) per_mb = per_mb * 2;
@@ -320,11 +364,18 @@ module pav_rc_tb
       if (int'(rc.mb_qp) > int'(frame.cfg.frame_qp) && !expected_lifted) raised_mbs++;
       if (int'(rc.mb_qp) < int'(frame.cfg.frame_qp)) lowered_mbs++;
       if (rc.mb_force_intra) forced_intra_mbs++;
-      spent += pick(0, 2 * per_mb + 1);
-      if (pick(0, 40) == 0) spent += pick(0, 20 * per_mb + 1);
+      spent += pick(0, int'(2 * per_mb + 1));
+      if (pick(0, 40) == 0) spent += pick(0, int'(20 * per_mb + 1));
       bits_after[n] = spent;
+      if (abort_kind == ABORT_MACROBLOCKS && n == abort_mb) break;
     end
-    while (pushed < count) begin
+    if (abort_kind == ABORT_MACROBLOCKS) begin
+      while (!header_sent) @(negedge clk);
+      repeat (pick(0, 3)) @(negedge clk);
+      abort_pulse();
+      aborts_early++;
+    end
+    while (abort_kind != ABORT_MACROBLOCKS && pushed < count) begin
       rc.mb_bits_valid = 1'b1;
       rc.mb_bits       = BITS_W'(bits_after[pushed]);
       @(negedge clk);
@@ -332,24 +383,40 @@ module pav_rc_tb
       pushed++;
     end
 
-    // Access unit size, then filler in CBR
-    size = 8 * ((spent + pick(0, 7)) / 8 + pick(8, 60));
-    if (pick(0, 30) == 0) size = 8 * pick(1, 20);
-    if (pick(0, 3) == 0) skipped = pick(count / 2, count);
-    else skipped = pick(0, count / 2);
-    expected_filler = pav_rc_ref_end(size, skipped);
-    rc.frame_bits_valid = 1'b1;
-    rc.frame_bits       = BITS_W'(size);
-    rc.frame_skipped    = (MB_INDEX_W + 1)'(skipped);
-    @(negedge clk);
-    rc.frame_bits_valid = 1'b0;
-    if (coding.rc_mode == RC_CBR) begin
-      `PAV_RC_WAIT(rc.filler_valid, "filler")
-      if (longint'(rc.filler_bytes) != expected_filler) begin
-        $display("ERROR filler %0d bytes, expected %0d", rc.filler_bytes, expected_filler);
-        errors++;
+    if (abort_kind != ABORT_MACROBLOCKS) begin
+      // Access unit size, then filler in CBR
+      size = 8 * ((spent + pick(0, 7)) / 8 + pick(8, 60));
+      if (pick(0, 30) == 0) size = 8 * pick(1, 20);
+      if (pick(0, 3) == 0) skipped = pick(count / 2, count);
+      else skipped = pick(0, count / 2);
+      expected_filler = pav_rc_ref_end(size, skipped);
+      rc.frame_bits_valid = 1'b1;
+      rc.frame_bits       = BITS_W'(size);
+      rc.frame_skipped    = (MB_INDEX_W + 1)'(skipped);
+      @(negedge clk);
+      rc.frame_bits_valid = 1'b0;
+      // The update of an aborted picture still runs and gives its filler
+      if (abort_kind == ABORT_AFTER_SIZE) begin
+        fork
+          begin
+            repeat (abort_wait) @(negedge clk);
+            abort_pulse();
+            aborts_late++;
+          end
+        join_none
       end
-      if (expected_filler != 0) filler_pictures++;
+      if (coding.rc_mode == RC_CBR) begin
+        `PAV_RC_WAIT(rc.filler_valid, "filler")
+        if (longint'(rc.filler_bytes) != expected_filler) begin
+          $display("ERROR filler %0d bytes, expected %0d", rc.filler_bytes, expected_filler);
+          errors++;
+        end
+        if (expected_filler != 0) filler_pictures++;
+      end
+    end
+
+    if (abort_kind == ABORT_AFTER_SIZE) begin
+      wait fork;
     end
     repeat (pick(1, 30)) @(negedge clk);
     frame.frame_active = 1'b0;
@@ -369,6 +436,8 @@ module pav_rc_tb
   // ---------------------------------------------------------------------------
 
   int idr_raised;
+  int p_raised;
+  int restores;
   int idle_edges;
   int filler_capped;
   int window_capped;
@@ -377,6 +446,10 @@ module pav_rc_tb
 
   initial begin
     idr_raised    = 0;
+    p_raised      = 0;
+    restores      = 0;
+    aborts_early  = 0;
+    aborts_late   = 0;
     idle_edges    = 0;
     filler_capped = 0;
     window_capped = 0;
@@ -387,7 +460,11 @@ module pav_rc_tb
   always @(posedge dut.clk_unit) begin
     idle_edges++;
     if (rst_n) begin
-      if (dut.u_pav_rc_chk.raise_answer && dut.u_frame.raise != '0) idr_raised++;
+      if (dut.u_pav_rc_chk.raise_answer && dut.u_frame.squeeze != '0) begin
+        if (dut.u_frame.pic_idr) idr_raised++;
+        else p_raised++;
+      end
+      if (dut.u_frame.restore) restores++;
       if (dut.u_pav_rc_chk.filler_capped) filler_capped++;
       if (dut.u_pav_rc_chk.window_capped) window_capped++;
       if (dut.u_pav_rc_chk.skip_held) skip_held++;
@@ -450,10 +527,15 @@ module pav_rc_tb
     new_config(1'b1);
     idr = 1'b1;
     for (int picture = 0; picture < PICTURES; picture++) begin
+      abort_kind_e abort_kind;
       if (coding.rc_mode != RC_FIXED_QP) rate_pictures++;
       if (coding.rc_mode == RC_CBR) cbr_pictures++;
-      run_picture(idr);
+      abort_kind = ABORT_NONE;
+      if (pick(0, 15) == 0) abort_kind = ABORT_MACROBLOCKS;
+      else if (pick(0, 15) == 0) abort_kind = ABORT_AFTER_SIZE;
+      run_picture(idr, abort_kind);
       idr = (pick(0, 24) == 0);
+      if (abort_kind != ABORT_NONE) idr = 1'b1;
       if (pick(0, 9) == 0) begin
         if (pick(0, 3) == 0) scene = 16;
         else if (pick(0, 1) == 0) scene = 1;
@@ -553,13 +635,17 @@ module pav_rc_tb
              PICTURES, rate_pictures, cbr_pictures, checked_mbs, filler_pictures);
     $display("pav_rc_tb: %0d macroblocks raised, %0d lowered, %0d refresh", raised_mbs,
              lowered_mbs, forced_intra_mbs);
-    $display("pav_rc_tb: %0d IDR raised, %0d filler capped, %0d window capped, %0d skip held",
-             idr_raised, filler_capped, window_capped, skip_held);
+    $display("pav_rc_tb: %0d IDR and %0d P raised, %0d filler capped, %0d window capped, %0d skip held",
+             idr_raised, p_raised, filler_capped, window_capped, skip_held);
+    $display("pav_rc_tb: %0d aborts among macroblocks, %0d after the size, %0d restores",
+             aborts_early, aborts_late, restores);
     $display("pav_rc_tb: %0d macroblocks lifted, forced %0d IDR, %0d P, %0d refresh; %0d late Hd",
              lifted_mbs, forced_idr_mbs, forced_p_mbs, forced_refresh_mbs, header_late);
     $display("pav_rc_tb: %0d access unit sizes during frame start", early_sizes);
     if (errors == 0 && cbr_pictures > 0 && raised_mbs > 0 && lowered_mbs > 0 && filler_pictures > 0 &&
-        forced_intra_mbs > 0 && idr_raised > 0 && filler_capped > 0 && window_capped > 0 &&
+        forced_intra_mbs > 0 && idr_raised > 0 && p_raised > 0 && filler_capped > 0 &&
+        window_capped > 0 && aborts_early > 0 && aborts_late > 0 &&
+        restores == aborts_early + aborts_late &&
         skip_held > 0 && lifted_mbs > 0 && forced_idr_mbs > 0 && forced_p_mbs > 0 &&
         forced_refresh_mbs > 0 && header_late > 0 && early_sizes >= 8) begin
       $display("PASS pav_rc_tb");
