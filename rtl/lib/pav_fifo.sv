@@ -26,16 +26,16 @@ module pav_fifo #(
   logic [INDEX_W-1:0] read_index;
 
   function automatic logic [INDEX_W-1:0] next_index(input logic [INDEX_W-1:0] index);
-    if (index == INDEX_W'(DEPTH - 1)) return '0;
+    if (index == unsigned'(INDEX_W'(DEPTH - 1))) return '0;
     return index + 1'b1;
   endfunction
 
   assign empty    = (count == '0);
-  assign full     = (count == COUNT_W'(DEPTH));
+  assign full     = (count == unsigned'(COUNT_W'(DEPTH)));
 
   // A depth that is not a power of two leaves index values without an entry,
   // and these read zero
-  assign pop_data = (COUNT_W'(read_index) < COUNT_W'(DEPTH)) ? storage[read_index] : '0;
+  assign pop_data = (COUNT_W'(read_index) < unsigned'(COUNT_W'(DEPTH))) ? storage[read_index] : '0;
 
   // Pointers and level
   always_ff @(posedge clk) begin

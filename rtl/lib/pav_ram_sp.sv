@@ -62,7 +62,7 @@ module pav_ram_sp #(
             .DEPTH(TILE_D)
         ) u_macro (
             .clk  (clk),
-            .sel  (sel && (row_sel == ROW_SEL_W'(row))),
+            .sel  (sel && (row_sel == unsigned'(ROW_SEL_W'(row)))),
             .write(write),
             .addr (addr_wide[TILE_ADDR_W-1:0]),
             .wdata(wdata_wide[col*TILE_W+:TILE_W]),
@@ -92,7 +92,7 @@ module pav_ram_sp #(
 
     // Addresses past the depth read as zero, as rows past the last tile do,
     // and writes there are dropped
-    assign addr_valid = (ADDR_W + 1)'(addr) < (ADDR_W + 1)'(DEPTH);
+    assign addr_valid = (ADDR_W + 1)'(addr) < unsigned'((ADDR_W + 1)'(DEPTH));
     assign stored     = addr_valid ? storage[addr] : '0;
 
     always_ff @(posedge clk) begin

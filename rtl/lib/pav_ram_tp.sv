@@ -68,11 +68,11 @@ module pav_ram_tp #(
             .DEPTH(TILE_D)
         ) u_macro (
             .clk    (clk),
-            .wr_sel (wr_sel && (wr_row == ROW_SEL_W'(row))),
+            .wr_sel (wr_sel && (wr_row == unsigned'(ROW_SEL_W'(row)))),
             .wr_addr(wr_addr_wide[TILE_ADDR_W-1:0]),
             .wr_data(wr_data_wide[col*TILE_W+:TILE_W]),
             .wr_mask(wr_mask_wide[col*TILE_W+:TILE_W]),
-            .rd_sel (rd_sel && (rd_row == ROW_SEL_W'(row))),
+            .rd_sel (rd_sel && (rd_row == unsigned'(ROW_SEL_W'(row)))),
             .rd_addr(rd_addr_wide[TILE_ADDR_W-1:0]),
             .rd_data(rd_data_row[row][col*TILE_W+:TILE_W])
         );
@@ -100,8 +100,8 @@ module pav_ram_tp #(
 
     // Addresses past the depth read as zero, as rows past the last tile do,
     // and writes there are dropped
-    assign wr_addr_valid = (ADDR_W + 1)'(wr_addr) < (ADDR_W + 1)'(DEPTH);
-    assign rd_addr_valid = (ADDR_W + 1)'(rd_addr) < (ADDR_W + 1)'(DEPTH);
+    assign wr_addr_valid = (ADDR_W + 1)'(wr_addr) < unsigned'((ADDR_W + 1)'(DEPTH));
+    assign rd_addr_valid = (ADDR_W + 1)'(rd_addr) < unsigned'((ADDR_W + 1)'(DEPTH));
     assign wr_old        = wr_addr_valid ? storage[wr_addr] : '0;
 
     always_ff @(posedge clk) begin
