@@ -78,7 +78,7 @@ module pav_axi_rd_chk
   end
 
   outstanding_limit_a :
-  assert property (@(posedge clk) disable iff (!rst_n) issued <= SLOTS);
+  assert property (@(posedge clk) disable iff (!rst_n) issued <= unsigned'(SLOTS));
 
   // ---------------------------------------------------------------------------
   // Bursts of one ID in order
