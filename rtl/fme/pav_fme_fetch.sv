@@ -185,9 +185,9 @@ module pav_fme_fetch
       filled <= '0;
     end else begin
       for (int bank = 0; bank < 2; bank++) begin
-        if (release_bank && (issue_part[0] == 1'(bank))) begin
+        if (release_bank && (issue_part[0] == unsigned'(1'(bank)))) begin
           filled[bank] <= '0;
-        end else if (win_resp_valid && (fill_part[0] == 1'(bank))) begin
+        end else if (win_resp_valid && (fill_part[0] == unsigned'(1'(bank)))) begin
           filled[bank] <= filled[bank] + 1'b1;
         end
       end
@@ -222,7 +222,7 @@ module pav_fme_fetch
 
   // Rows top_row to top_row + 2 of the bank hold the positions -1, 0 and +1
   assign top_row = BUFFER_ROW_W'({block_y, block_row});
-  assign rows_needed = top_row + BUFFER_ROW_W'(3);
+  assign rows_needed = top_row + unsigned'(BUFFER_ROW_W'(3));
   assign source_row = SOURCE_ROWS_W'({part_lower(issue_part), 3'b000}) + SOURCE_ROWS_W'(top_row);
   assign source_column = {part_right(issue_part), 3'b000} + {block_x, 2'b00};
 
@@ -281,15 +281,16 @@ module pav_fme_fetch
 
   always_comb begin
     for (int vertical = 0; vertical < SIDE; vertical++) begin
-      bank_rows[vertical] = issue_part[0] ? bank_odd[top_row+BUFFER_ROW_W'(vertical)] :
-          bank_even[top_row+BUFFER_ROW_W'(vertical)];
+      bank_rows[vertical] = issue_part[0] ? bank_odd[top_row+unsigned'(BUFFER_ROW_W'(vertical))] :
+          bank_even[top_row+unsigned'(BUFFER_ROW_W'(vertical))];
       for (int column = 0; column < 6; column++) begin
-        window_samples[vertical][column] = bank_rows[vertical][{block_x, 2'b00}+5'(column)];
+        window_samples[vertical][column] =
+            bank_rows[vertical][5'({block_x, 2'b00})+unsigned'(5'(column))];
       end
     end
     source_line = source[source_row[3:0]];
     for (int column = 0; column < 4; column++) begin
-      source_samples[column] = source_line[source_column+4'(column)];
+      source_samples[column] = source_line[source_column+unsigned'(4'(column))];
     end
   end
 

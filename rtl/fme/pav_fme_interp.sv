@@ -53,7 +53,7 @@ module pav_fme_interp
                 group_coefs[SIDE*vertical][coef],
                 group_coefs[SIDE*vertical+1][coef],
                 group_coefs[SIDE*vertical+2][coef],
-                OFFSET_W'(offset)
+                unsigned'(OFFSET_W'(offset))
             );
           end
         end
@@ -86,8 +86,12 @@ module pav_fme_interp
           total = '0;
           for (int coef = 0; coef < GROUP; coef++) begin
             full_t value;
-            value = weigh_full(half[0][offset][coef], half[1][offset][coef], half[2][offset][coef],
-                               OFFSET_W'(row));
+            value = weigh_full(
+              half[0][offset][coef],
+              half[1][offset][coef],
+              half[2][offset][coef],
+              unsigned'(OFFSET_W'(row))
+            );
             total = total + GROUP_SATD_W'($unsigned(value[FULL_W-1] ? -value : value));
           end
           group_satd[OFFSETS*row+offset] <= total;

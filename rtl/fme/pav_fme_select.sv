@@ -51,7 +51,7 @@ module pav_fme_select
       row_active <= 1'b1;
       row        <= '0;
     end else if (row_active) begin
-      row_active <= (row != OFFSET_W'(OFFSETS - 1));
+      row_active <= (row != unsigned'(OFFSET_W'(OFFSETS - 1)));
       row        <= row + 1'b1;
     end
   end
@@ -85,11 +85,11 @@ module pav_fme_select
   always_comb begin
     row_sums = '0;
     for (int line = 0; line < OFFSETS; line++) begin
-      if (row == OFFSET_W'(line)) row_sums = sums[OFFSETS*line+:OFFSETS];
+      if (row == unsigned'(OFFSET_W'(line))) row_sums = sums[OFFSETS*line+:OFFSETS];
     end
   end
 
-  assign candidate_y = DIFF_W'(centre.y) + DIFF_W'(row) - DIFF_W'(REACH);
+  assign candidate_y = DIFF_W'(centre.y) + signed'(DIFF_W'(row)) - DIFF_W'(REACH);
   assign length_y_diff = candidate_y - DIFF_W'(predictor.y);
   assign length_y = se_len(magnitude(length_y_diff));
   assign in_range_y = (candidate_y <= DIFF_W'(LIMIT_Y)) && (candidate_y >= -DIFF_W'(LIMIT_Y));
@@ -106,7 +106,7 @@ module pav_fme_select
     if (row_active) begin
       bits_row  <= row;
       bits_part <= part;
-      bits_last <= (row == OFFSET_W'(OFFSETS - 1));
+      bits_last <= (row == unsigned'(OFFSET_W'(OFFSETS - 1)));
       for (int offset = 0; offset < OFFSETS; offset++) begin
         diff_t candidate_x;
         candidate_x = DIFF_W'(centre.x) + DIFF_W'(offset) - DIFF_W'(REACH);
@@ -174,20 +174,20 @@ module pav_fme_select
 
   always_ff @(posedge clk) begin
     if (cost_valid) begin
-      logic found;
+      logic row_found;
       logic [OFFSET_W-1:0] offset_best;
       logic [COST_W-1:0] cost_best;
-      found       = 1'b0;
+      row_found   = 1'b0;
       offset_best = '0;
       cost_best   = '0;
       for (int offset = 0; offset < OFFSETS; offset++) begin
-        if (cost_in_range[offset] && (!found || (costs[offset] < cost_best))) begin
-          found       = 1'b1;
-          offset_best = OFFSET_W'(offset);
+        if (cost_in_range[offset] && (!row_found || (costs[offset] < cost_best))) begin
+          row_found   = 1'b1;
+          offset_best = unsigned'(OFFSET_W'(offset));
           cost_best   = costs[offset];
         end
       end
-      row_best_found  <= found;
+      row_best_found  <= row_found;
       row_best_offset <= offset_best;
       row_best_cost   <= cost_best;
       row_best_row    <= cost_row;
@@ -232,7 +232,7 @@ module pav_fme_select
 
   assign busy = row_active || bits_valid || cost_valid || row_best_valid || best_valid;
 
-  assign best_vector.x = centre.x + MV_W'(best_offset) - MV_W'(REACH);
-  assign best_vector.y = centre.y + MV_W'(best_row) - MV_W'(REACH);
+  assign best_vector.x = centre.x + signed'(MV_W'(best_offset)) - MV_W'(REACH);
+  assign best_vector.y = centre.y + signed'(MV_W'(best_row)) - MV_W'(REACH);
 
 endmodule
