@@ -667,7 +667,7 @@ module pav_ime
       restricted <= 1'b0;
     end else if (state == S_FRONT && rc.mb_qp_valid) begin
       restricted <= rc.refresh_on && (mb.x < rc.refresh_column);
-      if (refresh_distance > MB_X_W'(REFRESH_NEAR)) begin
+      if (refresh_distance > unsigned'(MB_X_W'(REFRESH_NEAR))) begin
         limit_x <= int_mv_t'(SEARCH_RANGE_X);
       end else begin
         limit_x <= int_mv_t'(clamp_centre(MB_SIZE * int'(refresh_distance) - 23, SEARCH_RANGE_X));
@@ -740,7 +740,7 @@ module pav_ime
     result.force_intra         = force_intra;
     result.forced              = forced;
     result.restricted          = restricted;
-    result.limit_x             = limit_x;
+    result.limit_x             = unsigned'(limit_x);
     result.skip_vector         = skip_vector;
     result.estimated_predictor = predictor;
     result.top_neighbour       = top_neighbour;

@@ -374,7 +374,7 @@ module pav_ime_coarse
   always_comb begin
     s2_cost_y = '0;
     for (int row = 0; row < COARSE_ROWS; row++) begin
-      if (s2_v == VROW_W'(row)) s2_cost_y = cost_y[row];
+      if (s2_v == unsigned'(VROW_W'(row))) s2_cost_y = cost_y[row];
     end
   end
 

@@ -290,7 +290,7 @@ module pav_ime_refine
             logic row_active;
             logic quad_active;
             logic [SAD8_W-1:0] sum;
-            k = PASS_INDEX_W'((row >= PASS_ROWS) ? row - PASS_ROWS : row);
+            k = unsigned'(PASS_INDEX_W'((row >= PASS_ROWS) ? row - PASS_ROWS : row));
             row_active = (stage_second == (row >= PASS_ROWS));
             quad_active = bottom_half ? (quad == QUAD_BL || quad == QUAD_BR) :
                 (quad == QUAD_TL || quad == QUAD_TR);

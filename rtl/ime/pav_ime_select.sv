@@ -176,7 +176,7 @@ module pav_ime_select
   always_comb begin
     a_cost_y = '0;
     for (int row = 0; row < WINDOW_SIDE; row++) begin
-      if (a_row == 4'(row)) a_cost_y = cost_y[drain_bank][row];
+      if (a_row == unsigned'(4'(row))) a_cost_y = cost_y[drain_bank][row];
     end
   end
 
@@ -278,7 +278,7 @@ module pav_ime_select
         winner = pick(d_level[part][0], d_level[part][1]);
         mvcost = '0;
         for (int dx = 0; dx < WINDOW_SIDE; dx++) begin
-          if (winner.index == INDEX_W'(dx)) mvcost = d_mvcost[dx];
+          if (winner.index == unsigned'(INDEX_W'(dx))) mvcost = d_mvcost[dx];
         end
         e_winner[part] <= winner;
         e_mvcost[part] <= mvcost;
