@@ -127,9 +127,9 @@ module pav_intra4
       bottom_row   <= top_luma;
       right_column <= left_luma;
     end else if (recon_valid) begin
-      for (int x = 0; x < 4; x++) bottom_row[4*block_x+x] <= recon[12+x];
-      for (int y = 0; y < 4; y++) right_column[4*block_y+y] <= recon[4*y+3];
-      corner[block_y] <= bottom_row[4*block_x+3];
+      for (int x = 0; x < 4; x++) bottom_row[4*int'(block_x)+x] <= recon[12+x];
+      for (int y = 0; y < 4; y++) right_column[4*int'(block_y)+y] <= recon[4*y+3];
+      corner[block_y] <= bottom_row[4*int'(block_x)+3];
     end
   end
 
@@ -160,13 +160,13 @@ module pav_intra4
   end
 
   always_comb begin
-    for (int y = 0; y < 4; y++) edge_now[3-y] = right_column[4*block_y+y];
+    for (int y = 0; y < 4; y++) edge_now[3-y] = right_column[4*int'(block_y)+y];
     if (block_x != '0) edge_now[4] = corner[block_y];
     else if (block_y != '0) edge_now[4] = left_luma[{2'(block_y-2'd1), 2'd3}];
     else edge_now[4] = top_left_luma;
     for (int x = 0; x < 4; x++) begin
-      edge_now[5+x] = bottom_row[4*block_x+x];
-      if (!block_top_right) edge_now[9+x] = bottom_row[4*block_x+3];
+      edge_now[5+x] = bottom_row[4*int'(block_x)+x];
+      if (!block_top_right) edge_now[9+x] = bottom_row[4*int'(block_x)+3];
       else if (block_x == 2'd3) edge_now[9+x] = top_right_luma[x];
       else edge_now[9+x] = bottom_row[{2'(block_x+2'd1), 2'(x)}];
     end
@@ -351,7 +351,7 @@ module pav_intra4
       modes <= '{default: MODE4_DC};
       cost  <= '0;
     end else if (quant_step) begin
-      modes[4*block_y+block_x] <= best_mode;
+      modes[4*int'(block_y)+int'(block_x)] <= best_mode;
       cost                     <= cost + COST_W'(best_cost);
     end
   end

@@ -57,7 +57,7 @@ module pav_intra4_chk
   // ---------------------------------------------------------------------------
 
   a_chosen :
-  assert property (quant_step |-> best_found && best_mode < MODE4_W'(MODES4));
+  assert property (quant_step |-> best_found && best_mode < unsigned'(MODE4_W'(MODES4)));
   a_chosen_top :
   assert property (quant_step && (best_mode == 4'd0 || best_mode == 4'd3 || best_mode == 4'd7)
                    |-> usable_top);
@@ -66,7 +66,7 @@ module pav_intra4_chk
   a_chosen_all :
   assert property (quant_step && (best_mode >= 4'd4 && best_mode <= 4'd6) |-> usable_all);
   a_predicted :
-  assert property (quant_step |-> predicted < MODE4_W'(MODES4));
+  assert property (quant_step |-> predicted < unsigned'(MODE4_W'(MODES4)));
 
   // Block 5 of a refresh-column macroblock never reads the unrefreshed
   // macroblock above and to the right
@@ -82,7 +82,7 @@ module pav_intra4_chk
 
   for (genvar mode = 0; mode < MODES4; mode++) begin : g_modes
     c_mode :
-    cover property (quant_step && best_mode == MODE4_W'(mode));
+    cover property (quant_step && best_mode == unsigned'(MODE4_W'(mode)));
   end
 
   c_flag :

@@ -4,7 +4,6 @@
 // -----------------------------------------------------------------------------
 
 module pav_intra4_mode
-  import pav_pkg::*;
   import pav_intra_pkg::*;
 (
     input  logic                          clk,
@@ -115,10 +114,10 @@ module pav_intra4_mode
         c1 = rows_c[4+i];
         c2 = rows_c[8+i];
         c3 = rows_c[12+i];
-        coefs_b[i]    <= (c0 + c3) + (c1 + c2);
-        coefs_b[4+i]  <= ((c0 - c3) <<< 1) + (c1 - c2);
-        coefs_b[8+i]  <= (c0 + c3) - (c1 + c2);
-        coefs_b[12+i] <= (c0 - c3) - ((c1 - c2) <<< 1);
+        coefs_b[i]    <= unsigned'((c0 + c3) + (c1 + c2));
+        coefs_b[4+i]  <= unsigned'(((c0 - c3) <<< 1) + (c1 - c2));
+        coefs_b[8+i]  <= unsigned'((c0 + c3) - (c1 + c2));
+        coefs_b[12+i] <= unsigned'((c0 - c3) - ((c1 - c2) <<< 1));
       end
     end
   end

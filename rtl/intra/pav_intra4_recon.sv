@@ -44,14 +44,14 @@ module pav_intra4_recon
   always_comb begin
     setup_div = '0;
     for (int d = 1; d <= 8; d++) begin
-      if (qp >= QP_W'(6 * d)) setup_div = QP_DIV_W'(d);
+      if (qp >= unsigned'(QP_W'(6 * d))) setup_div = unsigned'(QP_DIV_W'(d));
     end
   end
 
   always_ff @(posedge clk) begin
     if (setup) begin
       qp_div <= setup_div;
-      qp_mod <= QP_MOD_W'(qp - QP_W'(6 * int'(setup_div)));
+      qp_mod <= QP_MOD_W'(qp - unsigned'(QP_W'(6 * int'(setup_div))));
       clip_q <= clip_levels;
     end
   end
@@ -77,7 +77,8 @@ module pav_intra4_recon
         logic [LEVEL_MAG_W-1:0] level;
         logic                   negative;
         negative = in_coefs[k][TRANSFORM_W-1];
-        size = negative ? MAGNITUDE_W'(-$signed(in_coefs[k])) : MAGNITUDE_W'(in_coefs[k]);
+        size = negative ? unsigned'(MAGNITUDE_W'(-$signed(in_coefs[k]))) :
+            MAGNITUDE_W'(in_coefs[k]);
         product = PRODUCT_W'(size) * PRODUCT_W'(multipliers[position_class(k)]) +
             PRODUCT_W'(offset);
         level = LEVEL_MAG_W'((product >> QBITS_BASE) >> qp_div);
@@ -102,7 +103,8 @@ module pav_intra4_recon
       prediction2 <= prediction1;
       for (int k = 0; k < BLOCK_SAMPLES; k++) begin
         scaled_t product;
-        product = DEQUANT_W'($signed(levels1[k])) * $signed({1'b0, scales[position_class(k)]});
+        product = DEQUANT_W'($signed(levels1[k])) *
+            DEQUANT_W'($signed({1'b0, scales[position_class(k)]}));
         scaled2[k] <= product <<< qp_div;
       end
     end
@@ -164,10 +166,10 @@ module pav_intra4_recon
       inverse_t residual;
       inverse_t sample;
       residual = (inverse3[k] + INVERSE_W'(32)) >>> 6;
-      sample   = residual + INVERSE_W'(prediction3[k]);
+      sample   = residual + signed'(INVERSE_W'(prediction3[k]));
       if (sample < 0) out_samples[k] = '0;
       else if (sample > INVERSE_W'(255)) out_samples[k] = 8'd255;
-      else out_samples[k] = sample[SAMPLE_W-1:0];
+      else out_samples[k] = unsigned'(sample[SAMPLE_W-1:0]);
     end
   end
 
