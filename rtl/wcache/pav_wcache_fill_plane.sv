@@ -367,7 +367,7 @@ module pav_wcache_fill_plane
     if (!rst_n || clear || !rd.r_valid) begin
       write_banks <= '0;
     end else begin
-      write_banks <= BANKS'(1) << next_bank;
+      write_banks <= BANKS'(1'b1) << next_bank;
     end
   end
 
