@@ -322,7 +322,7 @@ module pav_ec
   logic     [CTX_INIT_TYPE_W-1:0] init_type;
 
   // cabac_init_idc 0 in P slices
-  assign init_type = (cfg.frame_type == FRAME_P) ? CTX_INIT_TYPE_W'(1) : CTX_INIT_TYPE_W'(0);
+  assign init_type = (cfg.frame_type == FRAME_P) ? CTX_INIT_TYPE_W'(1'b1) : CTX_INIT_TYPE_W'(1'b0);
 
   pav_ec_cabac_bin #(
       .MAX_WIDTH(MAX_WIDTH)

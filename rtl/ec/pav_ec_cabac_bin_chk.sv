@@ -59,7 +59,7 @@ module pav_ec_cabac_bin_chk
   assert property (slice_done |-> release_slot);
 
   a_read_word :
-  assert property (read_sel |-> read_word < SYNTAX_WORD_INDEX_W'(SYNTAX_WORDS));
+  assert property (read_sel |-> read_word < unsigned'(SYNTAX_WORD_INDEX_W'(SYNTAX_WORDS)));
 
   // ---------------------------------------------------------------------------
   // Descriptor queue
@@ -76,7 +76,7 @@ module pav_ec_cabac_bin_chk
                    push_desc.map || push_desc.pass);
 
   a_desc_fixed_count :
-  assert property (push |-> push_desc.fixed_count <= FIXED_COUNT_W'(FIXED_BINS));
+  assert property (push |-> push_desc.fixed_count <= unsigned'(FIXED_COUNT_W'(FIXED_BINS)));
 
   // The emitter enters the suffix from the prefix only
   a_desc_suffix :
@@ -88,7 +88,7 @@ module pav_ec_cabac_bin_chk
   a_desc_map_last :
   assert property (push && push_desc.map |-> push_desc.map_mask[push_desc.map_last] &&
                    (push_desc.map_last <= push_desc.map_end) &&
-                   ((push_desc.map_mask >> push_desc.map_last) == BLOCKS_4X4'(1)));
+                   ((push_desc.map_mask >> push_desc.map_last) == unsigned'(BLOCKS_4X4'(1))));
 
   // ---------------------------------------------------------------------------
   // Bins

@@ -36,6 +36,7 @@ module pav_ec_cabac_bin_emit
   localparam int EG_W = SUFFIX_W + 1;
   localparam int EG_BITS_W = 2 ** SUFFIX_K_W;
   localparam int FIXED_INDEX_W = $clog2(FIXED_BINS);
+  localparam logic [UNARY_W-1:0] UNARY_LAST = UNARY_W'(UNARY_CTXS - 1);
 
   phase_e                  phase;
   logic                    fresh;  // the head descriptor has not started
@@ -110,9 +111,9 @@ module pav_ec_cabac_bin_emit
   assign position_next = position + 1'b1;
   assign fixed_index   = FIXED_INDEX_W'(index);
   assign eg_bits       = EG_BITS_W'(eg_value);
-  assign eg_step       = EG_W'(1) << eg_k;
+  assign eg_step       = EG_W'(1'b1) << eg_k;
   assign eg_one        = (eg_value >= eg_step);
-  assign unary_select  = (index >= UNARY_W'(UNARY_CTXS - 1)) ? 3'(UNARY_CTXS - 1) : 3'(index);
+  assign unary_select  = (index >= UNARY_LAST) ? 3'(UNARY_LAST) : 3'(index);
 
   always_comb begin
     if (desc.map_chroma_dc && (position > 4'd2)) begin
@@ -148,7 +149,7 @@ module pav_ec_cabac_bin_emit
       PHASE_EG_BITS: begin
         bit_value  = eg_bits[eg_k-1'b1];
         bit_bypass = 1'b1;
-        phase_end  = (eg_k == SUFFIX_K_W'(1));
+        phase_end  = (eg_k == unsigned'(SUFFIX_K_W'(1)));
       end
       PHASE_SIGN: begin
         bit_value  = desc.sign_value;

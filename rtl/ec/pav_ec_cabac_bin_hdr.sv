@@ -107,11 +107,11 @@ module pav_ec_cabac_bin_hdr
         type_count   = 4'd3;
       end
       MB_I_4X4: begin
-        type_count = FIXED_COUNT_W'(first);
+        type_count = unsigned'(FIXED_COUNT_W'(first));
       end
       MB_I_PCM: begin
         type_bins[first] = terminate(1'b1);
-        type_count       = FIXED_COUNT_W'(first + 1);
+        type_count       = unsigned'(FIXED_COUNT_W'(first + 1));
       end
       MB_I_16X16: begin
         type_bins[first]   = terminate(1'b0);
@@ -121,11 +121,11 @@ module pav_ec_cabac_bin_hdr
           type_bins[first+3] = decision(chroma_two_ctx, mb.cbp_chroma == 2'd2);
           type_bins[first+4] = decision(mode_high_ctx, mb.intra16_mode[1]);
           type_bins[first+5] = decision(mode_low_ctx, mb.intra16_mode[0]);
-          type_count         = FIXED_COUNT_W'(first + 6);
+          type_count         = unsigned'(FIXED_COUNT_W'(first + 6));
         end else begin
           type_bins[first+3] = decision(mode_high_ctx, mb.intra16_mode[1]);
           type_bins[first+4] = decision(mode_low_ctx, mb.intra16_mode[0]);
-          type_count         = FIXED_COUNT_W'(first + 5);
+          type_count         = unsigned'(FIXED_COUNT_W'(first + 5));
         end
       end
       default: begin
@@ -151,7 +151,7 @@ module pav_ec_cabac_bin_hdr
   assign component_y = step[0] ^ STEP_MVD[0];
   assign mvd_base    = component_y ? CTX_MVD_Y : CTX_MVD_X;
   assign mvd_value   = component_y ? mb.mvds[part].y : mb.mvds[part].x;
-  assign mvd_magnitude = mvd_value[MVD_W-1] ? MVD_W'(-mvd_value) : MVD_W'(mvd_value);
+  assign mvd_magnitude = unsigned'(mvd_value[MVD_W-1] ? MVD_W'(-mvd_value) : MVD_W'(mvd_value));
 
   function automatic logic [ABS_MVD_W-1:0] own_mvd(input mvd_t value, input logic y);
     return y ? abs_mvd(value.y) : abs_mvd(value.x);
@@ -183,14 +183,15 @@ module pav_ec_cabac_bin_hdr
     top_value  = component_y ? top.mvd_y[column] : top.mvd_x[column];
 
     if (column != 2'd0) begin
-      mvd_a = own_mvd(mb.mvds[part-PART_W'(1)], component_y);
+      mvd_a = own_mvd(mb.mvds[part-PART_W'(1'b1)], component_y);
     end else if (avail_left) begin
       mvd_a = left_value;
     end
 
     if (row != 2'd0) begin
-      mvd_b = own_mvd(mb.mvds[(mb.mb_type == MB_P_8X8) ? part - PART_W'(2) : part - PART_W'(1)],
-                      component_y);
+      mvd_b = own_mvd(
+          mb.mvds[(mb.mb_type == MB_P_8X8) ? part - PART_W'(2'd2) : part - PART_W'(1'b1)],
+          component_y);
     end else if (avail_top) begin
       mvd_b = top_value;
     end
@@ -199,9 +200,9 @@ module pav_ec_cabac_bin_hdr
   assign mvd_sum = MVD_SUM_W'(mvd_a) + MVD_SUM_W'(mvd_b);
 
   always_comb begin
-    if (mvd_sum < MVD_SUM_W'(3)) begin
+    if (mvd_sum < unsigned'(MVD_SUM_W'(3))) begin
       mvd_first = mvd_base;
-    end else if (mvd_sum <= MVD_SUM_W'(32)) begin
+    end else if (mvd_sum <= unsigned'(MVD_SUM_W'(32))) begin
       mvd_first = mvd_base + 9'd1;
     end else begin
       mvd_first = mvd_base + 9'd2;
@@ -238,12 +239,13 @@ module pav_ec_cabac_bin_hdr
     top_chroma1  = avail_top && !top.skip && (top.pcm || (top.cbp_chroma == 2'd2));
 
     cbp_bins    = '0;
-    cbp_bins[0] = decision(CTX_CBP_LUMA + 9'(left_row0) + 9'(2 * top_col0), cbp[0]);
-    cbp_bins[1] = decision(CTX_CBP_LUMA + 9'(!cbp[0]) + 9'(2 * top_col1), cbp[1]);
-    cbp_bins[2] = decision(CTX_CBP_LUMA + 9'(left_row1) + 9'(2 * !cbp[0]), cbp[2]);
-    cbp_bins[3] = decision(CTX_CBP_LUMA + 9'(!cbp[2]) + 9'(2 * !cbp[1]), cbp[3]);
-    cbp_bins[4] = decision(CTX_CBP_CHROMA + 9'(left_chroma0) + 9'(2 * top_chroma0), chroma_coded);
-    cbp_bins[5] = decision(CTX_CBP_CHROMA + 9'd4 + 9'(left_chroma1) + 9'(2 * top_chroma1),
+    cbp_bins[0] = decision(CTX_CBP_LUMA + 9'(left_row0) + 9'({top_col0, 1'b0}), cbp[0]);
+    cbp_bins[1] = decision(CTX_CBP_LUMA + 9'(!cbp[0]) + 9'({top_col1, 1'b0}), cbp[1]);
+    cbp_bins[2] = decision(CTX_CBP_LUMA + 9'(left_row1) + 9'({!cbp[0], 1'b0}), cbp[2]);
+    cbp_bins[3] = decision(CTX_CBP_LUMA + 9'(!cbp[2]) + 9'({!cbp[1], 1'b0}), cbp[3]);
+    cbp_bins[4] =
+        decision(CTX_CBP_CHROMA + 9'(left_chroma0) + 9'({top_chroma0, 1'b0}), chroma_coded);
+    cbp_bins[5] = decision(CTX_CBP_CHROMA + 9'd4 + 9'(left_chroma1) + 9'({top_chroma1, 1'b0}),
                            mb.cbp_chroma == 2'd2);
     cbp_count   = chroma_coded ? 4'd6 : 4'd5;
   end
@@ -264,10 +266,10 @@ module pav_ec_cabac_bin_hdr
 
   // Table 9-3 mapping of mb_qp_delta
   always_comb begin
-    if (!mb.qp_delta[QP_DELTA_W-1] && (mb.qp_delta != QP_DELTA_ZERO)) begin
-      delta_mapped = UNARY_W'((mb.qp_delta << 1) - 1'b1);
+    if (!mb.qp_delta[QP_DELTA_W-1] && (mb.qp_delta != signed'(QP_DELTA_ZERO))) begin
+      delta_mapped = UNARY_W'((unsigned'(mb.qp_delta) << 1) - 1'b1);
     end else begin
-      delta_mapped = UNARY_W'(-(mb.qp_delta <<< 1));
+      delta_mapped = unsigned'(UNARY_W'(-(mb.qp_delta <<< 1)));
     end
   end
 

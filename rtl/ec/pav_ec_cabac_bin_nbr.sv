@@ -90,7 +90,7 @@ module pav_ec_cabac_bin_nbr
       own_chroma_dc <= '0;
       own_chroma_ac <= '0;
     end else if (block_valid) begin
-      if (block == SYNTAX_WORD_INDEX_W'(SYN_LUMA_DC)) begin
+      if (block == unsigned'(SYNTAX_WORD_INDEX_W'(SYN_LUMA_DC))) begin
         own_luma_dc <= block_coded;
       end else if (block <= LUMA_AC15) begin
         own_luma[luma_raster] <= block_coded;
@@ -127,9 +127,9 @@ module pav_ec_cabac_bin_nbr
   // Partition of a 4x4 block, from its column and row
   function automatic logic [1:0] partition(input mb_type_e mb_type, input int column, input int row);
     case (mb_type)
-      MB_P_16X8: return 2'(row / 2);
-      MB_P_8X16: return 2'(column / 2);
-      MB_P_8X8:  return 2'(2 * (row / 2) + column / 2);
+      MB_P_16X8: return unsigned'(2'(row / 2));
+      MB_P_8X16: return unsigned'(2'(column / 2));
+      MB_P_8X8:  return unsigned'(2'(2 * (row / 2) + column / 2));
       default:   return 2'd0;
     endcase
   endfunction

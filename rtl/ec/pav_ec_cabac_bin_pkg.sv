@@ -137,7 +137,7 @@ package pav_ec_cabac_bin_pkg;
 
   function automatic logic [ABS_MVD_W-1:0] abs_mvd(input logic signed [MVD_W-1:0] value);
     logic [MVD_W-1:0] magnitude;
-    magnitude = value[MVD_W-1] ? MVD_W'(-value) : MVD_W'(value);
+    magnitude = unsigned'(value[MVD_W-1] ? MVD_W'(-value) : MVD_W'(value));
     if (magnitude >= MVD_W'(ABS_MVD_MAX)) return ABS_MVD_MAX;
     return ABS_MVD_W'(magnitude);
   endfunction

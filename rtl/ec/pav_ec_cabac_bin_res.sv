@@ -57,7 +57,7 @@ module pav_ec_cabac_bin_res
   logic       [BLOCKS_4X4-1:0]     mask;
 
   always_comb begin
-    if (block == SYNTAX_WORD_INDEX_W'(SYN_LUMA_DC)) begin
+    if (block == unsigned'(SYNTAX_WORD_INDEX_W'(SYN_LUMA_DC))) begin
       category = CAT_LUMA_DC;
     end else if (block <= LUMA_AC15) begin
       category = intra16 ? CAT_LUMA_AC : CAT_LUMA_4X4;
@@ -97,10 +97,10 @@ module pav_ec_cabac_bin_res
     next_valid    = 1'b0;
     for (int position = 0; position < BLOCKS_4X4; position++) begin
       if (mask[position]) begin
-        last_position = POSITION_W'(position);
+        last_position = unsigned'(POSITION_W'(position));
       end
       if (mask[position] && (position < int'(level_position))) begin
-        next_position = POSITION_W'(position);
+        next_position = unsigned'(POSITION_W'(position));
         next_valid    = 1'b1;
       end
     end
@@ -130,7 +130,7 @@ module pav_ec_cabac_bin_res
     logic       a;
     logic       b;
 
-    luma      = 4'(block - SYNTAX_WORD_INDEX_W'(SYN_LUMA_AC0));
+    luma      = 4'(block - unsigned'(SYNTAX_WORD_INDEX_W'(SYN_LUMA_AC0)));
     x         = {luma[2], luma[0]};
     y         = {luma[3], luma[1]};
     raster    = {y, x};
@@ -159,8 +159,8 @@ module pav_ec_cabac_bin_res
             outside(avail_top, top.pcm, top.luma_coded[x], intra);
       end
     endcase
-    flag_ctx = CTX_CODED_FLAG + CTX_INDEX_W'(4 * int'(category)) + CTX_INDEX_W'(a) +
-               CTX_INDEX_W'(2 * b);
+    flag_ctx = CTX_CODED_FLAG + unsigned'(CTX_INDEX_W'(4 * int'(category))) + CTX_INDEX_W'(a) +
+               CTX_INDEX_W'({b, 1'b0});
   end
 
   // ---------------------------------------------------------------------------
@@ -206,8 +206,8 @@ module pav_ec_cabac_bin_res
   logic        [CTX_INDEX_W-1:0] later_ctx;
   logic        [            2:0] gt1_cap;
 
-  assign level        = list[level_position];
-  assign magnitude    = level[LEVEL_W-1] ? MAGNITUDE_W'(-MAGNITUDE_W'(level)) : MAGNITUDE_W'(level);
+  assign level        = signed'(list[level_position]);
+  assign magnitude    = unsigned'(level[LEVEL_W-1] ? -MAGNITUDE_W'(level) : MAGNITUDE_W'(level));
   assign level_minus1 = LEVEL_W'(magnitude - 1'b1);
   assign level_one    = (level_minus1 == '0);
   assign gt1_cap      = (category == CAT_CHROMA_DC) ? 3'd3 : 3'd4;

@@ -64,12 +64,12 @@ module pav_ec_hdr_bits
     end else begin
       length = element.length;
       value  = element.value;
-      if (length < LENGTH_W'(VALUE_W)) begin
+      if (length < unsigned'(LENGTH_W'(VALUE_W))) begin
         value = element.value & ~(NO_MASK << length);
       end
     end
     span = {partial, {(SPAN_W - 8) {1'b0}}};
-    span = span | (SPAN_W'(value) << (SPAN_COUNT_W'(SPAN_W) - SPAN_COUNT_W'(partial_count) - length));
+    span = span | (SPAN_W'(value) << (unsigned'(SPAN_COUNT_W'(SPAN_W)) - SPAN_COUNT_W'(partial_count) - length));
     span_count = SPAN_COUNT_W'(partial_count) + length;
     whole_bytes = 3'(span_count >> 3);
   end
@@ -82,12 +82,12 @@ module pav_ec_hdr_bits
     for (int byte_index = 0; byte_index < SPAN_BYTES; byte_index++) begin
       span_byte = span[SPAN_W-1-8*byte_index-:8];
       if (byte_index < int'(whole_bytes)) begin
-        if ((zeros == ZERO_COUNT_W'(2)) && (span_byte <= 8'h03)) begin
+        if ((zeros == unsigned'(ZERO_COUNT_W'(2))) && (span_byte <= 8'h03)) begin
           inserted = inserted + 1'b1;
           zeros    = '0;
         end
         if (span_byte == 8'h00) begin
-          zeros = (zeros == ZERO_COUNT_W'(2)) ? zeros : zeros + 1'b1;
+          zeros = (zeros == unsigned'(ZERO_COUNT_W'(2))) ? zeros : zeros + 1'b1;
         end else begin
           zeros = '0;
         end

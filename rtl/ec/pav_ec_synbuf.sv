@@ -105,7 +105,7 @@ module pav_ec_synbuf
   // Slot numbers past the last slot read as an empty entry
   logic head_in_range;
 
-  assign head_in_range = (SYNTAX_SLOT_W + 1)'(head_slot) < (SYNTAX_SLOT_W + 1)'(SYNTAX_SLOTS);
+  assign head_in_range = {1'b0, head_slot} < unsigned'((SYNTAX_SLOT_W + 1)'(SYNTAX_SLOTS));
   assign head_valid    = !order_empty;
   assign head_hdr      = head_in_range ? hdr_store[head_slot] : '0;
   assign head_coded    = head_in_range ? coded_store[head_slot] : '0;
