@@ -40,12 +40,12 @@ module pav_tq_block_bits
                                                           input logic [LEVEL_CODE_W-1:0] code);
     logic [LEVEL_CODE_W-1:0] prefix;
     if (suffix == '0) begin
-      if (code < LEVEL_CODE_W'(14)) return LEVEL_LEN_W'(code) + 1'b1;
-      if (code < LEVEL_CODE_W'(30)) return LEVEL_LEN_W'(LEVEL_LEN_SHORT_ESCAPE);
+      if (code < unsigned'(LEVEL_CODE_W'(14))) return LEVEL_LEN_W'(code) + 1'b1;
+      if (code < unsigned'(LEVEL_CODE_W'(30))) return LEVEL_LEN_W'(LEVEL_LEN_SHORT_ESCAPE);
       return LEVEL_LEN_W'(LEVEL_LEN_ESCAPE);
     end
     prefix = code >> suffix;
-    if (prefix < LEVEL_CODE_W'(15)) return LEVEL_LEN_W'(prefix) + LEVEL_LEN_W'(suffix) + 1'b1;
+    if (prefix < LEVEL_CODE_W'(4'd15)) return LEVEL_LEN_W'(prefix) + LEVEL_LEN_W'(suffix) + 1'b1;
     return LEVEL_LEN_W'(LEVEL_LEN_ESCAPE);
   endfunction
 
@@ -54,8 +54,8 @@ module pav_tq_block_bits
     logic [SUFFIX_W-1:0] result;
     logic [   LEVEL_MAG_W-1:0] threshold;
     result    = (suffix == '0) ? SUFFIX_W'(1) : suffix;
-    threshold = LEVEL_MAG_W'(3) << (result - 1'b1);
-    if ((magnitude > threshold) && (result < SUFFIX_W'(6))) begin
+    threshold = LEVEL_MAG_W'(2'd3) << (result - 1'b1);
+    if ((magnitude > threshold) && (result < unsigned'(SUFFIX_W'(6)))) begin
       result = result + 1'b1;
     end
     return result;
@@ -78,19 +78,19 @@ module pav_tq_block_bits
       logic signed [LEVEL_W-1:0] level;
       logic        [LEVEL_W-1:0] magnitude;
       level = $signed(in_levels[LEVEL_W*pos+:LEVEL_W]);
-      magnitude = level[LEVEL_W-1] ? LEVEL_W'(-level) : LEVEL_W'(level);
+      magnitude = unsigned'(level[LEVEL_W-1] ? LEVEL_W'(-level) : LEVEL_W'(level));
       a_nonzero[pos] <= (level != '0);
-      a_one[pos] <= (magnitude == LEVEL_W'(1));
+      a_one[pos] <= (magnitude == unsigned'(LEVEL_W'(1)));
       a_negative[pos] <= level[LEVEL_W-1];
       a_magnitude[pos] <= (magnitude > LEVEL_W'(MAG_LIMIT)) ? MAG_LIMIT : LEVEL_MAG_W'(magnitude);
     end
     a_word <= in_word;
-    a_chroma_dc <= (in_word == WORD_INDEX_W'(pav_pkg::SYN_CB_DC)) ||
-        (in_word == WORD_INDEX_W'(pav_pkg::SYN_CR_DC));
-    if (in_word >= WORD_INDEX_W'(pav_pkg::SYN_CB_AC0)) begin
+    a_chroma_dc <= (in_word == unsigned'(WORD_INDEX_W'(pav_pkg::SYN_CB_DC))) ||
+        (in_word == unsigned'(WORD_INDEX_W'(pav_pkg::SYN_CR_DC)));
+    if (in_word >= unsigned'(WORD_INDEX_W'(pav_pkg::SYN_CB_AC0))) begin
       a_start <= 1'b1;
-    end else if (in_word >= WORD_INDEX_W'(pav_pkg::SYN_LUMA_AC0)) begin
-      a_start <= luma_ac_only && (in_word < WORD_INDEX_W'(pav_pkg::SYN_CB_DC));
+    end else if (in_word >= unsigned'(WORD_INDEX_W'(pav_pkg::SYN_LUMA_AC0))) begin
+      a_start <= luma_ac_only && (in_word < unsigned'(WORD_INDEX_W'(pav_pkg::SYN_CB_DC)));
     end else begin
       a_start <= 1'b0;
     end
@@ -127,18 +127,18 @@ module pav_tq_block_bits
     end
     for (int pos = 0; pos < BLOCK_SIZE; pos++) begin
       if (a_nonzero[pos]) begin
-        b_highest <= POS_W'(pos);
+        b_highest <= unsigned'(POS_W'(pos));
       end
     end
     for (int pos = 0; pos < BLOCK_SIZE; pos++) begin
       logic [POS_W-1:0] lower;
-      lower = a_start ? POS_W'(1) : POS_W'(0);
+      lower = a_start ? POS_W'(1'b1) : POS_W'(1'b0);
       for (int below = 0; below < pos; below++) begin
         if (a_nonzero[below]) begin
-          lower = POS_W'(below + 1);
+          lower = unsigned'(POS_W'(below + 1));
         end
       end
-      b_run[pos] <= POS_W'(pos) - lower;
+      b_run[pos] <= unsigned'(POS_W'(pos)) - lower;
     end
     b_total     <= count;
     b_word      <= a_word;
@@ -167,17 +167,18 @@ module pav_tq_block_bits
     count = '0;
     for (int pos = 0; pos < BLOCK_SIZE; pos++) begin
       trailing[pos] = b_nonzero[pos] && b_one[pos] && !b_large_above[pos] &&
-          (b_above[pos] < COUNT_W'(3));
+          (b_above[pos] < unsigned'(COUNT_W'(3)));
       count = count + COUNT_W'(trailing[pos]);
       lowest[pos] = (b_above[pos] + 1'b1 == b_total);
-      zeros_left[pos] = POS_W'(pos) - POS_W'(b_start) - POS_W'(b_total - b_above[pos] - 1'b1);
+      zeros_left[pos] = unsigned'(POS_W'(pos)) - POS_W'(b_start) -
+          POS_W'(b_total - b_above[pos] - 1'b1);
     end
     trailing_count = 2'(count);
     total_zeros    = b_highest + 1'b1 - POS_W'(b_start) - POS_W'(b_total);
     if (b_chroma_dc) begin
       max_coeff = COUNT_W'(4);
     end else begin
-      max_coeff = COUNT_W'(BLOCK_SIZE) - COUNT_W'(b_start);
+      max_coeff = unsigned'(COUNT_W'(BLOCK_SIZE)) - COUNT_W'(b_start);
     end
   end
 
@@ -185,7 +186,7 @@ module pav_tq_block_bits
     logic [10:0] unused_code;
     logic [ 3:0] length;
     pav_ec_run_before_tab u_run_before (
-        .zeros_left((zeros_left[pos] > POS_W'(7)) ? 3'd7 : 3'(zeros_left[pos])),
+        .zeros_left((zeros_left[pos] > unsigned'(POS_W'(7))) ? 3'd7 : 3'(zeros_left[pos])),
         .run_before(b_run[pos]),
         .code      (unused_code),
         .length    (length)
@@ -223,9 +224,9 @@ module pav_tq_block_bits
       logic [LEVEL_CODE_W-1:0] code;
       logic                    first;
       first = b_nonzero[pos] && !trailing[pos] && (b_above[pos] == COUNT_W'(trailing_count));
-      code  = {b_magnitude[pos], 1'b0} + LEVEL_CODE_W'(b_negative[pos]) - LEVEL_CODE_W'(2);
+      code  = {b_magnitude[pos], 1'b0} + LEVEL_CODE_W'(b_negative[pos]) - LEVEL_CODE_W'(2'd2);
       if (first && (trailing_count != 2'd3)) begin
-        code = code - LEVEL_CODE_W'(2);
+        code = code - LEVEL_CODE_W'(2'd2);
       end
       c_level[pos] <= b_nonzero[pos] && !trailing[pos];
       c_code[pos]  <= code;
@@ -236,7 +237,7 @@ module pav_tq_block_bits
     c_total     <= b_total;
     c_trailing  <= trailing_count;
     c_zeros     <= zeros_length;
-    c_suffix    <= ((b_total > COUNT_W'(10)) && (trailing_count != 2'd3)) ? SUFFIX_W'(1) : '0;
+    c_suffix    <= ((b_total > COUNT_W'(4'd10)) && (trailing_count != 2'd3)) ? SUFFIX_W'(1) : '0;
   end
 
   // ---------------------------------------------------------------------------

@@ -45,20 +45,20 @@ module pav_tq_cabac_bits
     logic [LEVEL_W-1:0] suffix_code;
     logic [WEIGHT_W-1:0] weight;
     logic [3:0] top;
-    magnitude = level[LEVEL_W-1] ? LEVEL_W'(-level) : LEVEL_W'(level);
-    if (magnitude <= LEVEL_W'(PREFIX_MAX)) begin
+    magnitude = unsigned'(level[LEVEL_W-1] ? LEVEL_W'(-level) : LEVEL_W'(level));
+    if (magnitude <= unsigned'(LEVEL_W'(PREFIX_MAX))) begin
       // magnitude - 1 ones and a zero, then the sign
-      weight = WEIGHT_W'(CONTEXT_BITS) * WEIGHT_W'(magnitude) + 1'b1;
+      weight = unsigned'(WEIGHT_W'(CONTEXT_BITS)) * WEIGHT_W'(magnitude) + 1'b1;
     end else begin
       // EG0 suffix of magnitude - 15 has 2 * floor(log2(magnitude - 14)) + 1 bins
-      suffix_code = magnitude - LEVEL_W'(PREFIX_MAX);
+      suffix_code = magnitude - unsigned'(LEVEL_W'(PREFIX_MAX));
       top = '0;
       for (int bit_index = 0; bit_index < LEVEL_W; bit_index++) begin
         if (suffix_code[bit_index]) begin
-          top = 4'(bit_index);
+          top = unsigned'(4'(bit_index));
         end
       end
-      weight = WEIGHT_W'(CONTEXT_BITS * PREFIX_MAX) + WEIGHT_W'({top, 1'b1}) + 1'b1;
+      weight = unsigned'(WEIGHT_W'(CONTEXT_BITS * PREFIX_MAX)) + WEIGHT_W'({top, 1'b1}) + 1'b1;
     end
     return weight;
   endfunction
@@ -81,11 +81,11 @@ module pav_tq_cabac_bits
       a_weight[pos]  <= (level != '0) ? level_weight(level) : '0;
     end
     a_word <= in_word;
-    a_chroma_dc <= (in_word == WORD_INDEX_W'(pav_pkg::SYN_CB_DC)) ||
-        (in_word == WORD_INDEX_W'(pav_pkg::SYN_CR_DC));
-    a_ac <= (in_word >= WORD_INDEX_W'(pav_pkg::SYN_CB_AC0)) ||
-        (luma_ac_only && (in_word >= WORD_INDEX_W'(pav_pkg::SYN_LUMA_AC0)) &&
-         (in_word < WORD_INDEX_W'(pav_pkg::SYN_CB_DC)));
+    a_chroma_dc <= (in_word == unsigned'(WORD_INDEX_W'(pav_pkg::SYN_CB_DC))) ||
+        (in_word == unsigned'(WORD_INDEX_W'(pav_pkg::SYN_CR_DC)));
+    a_ac <= (in_word >= unsigned'(WORD_INDEX_W'(pav_pkg::SYN_CB_AC0))) ||
+        (luma_ac_only && (in_word >= unsigned'(WORD_INDEX_W'(pav_pkg::SYN_LUMA_AC0))) &&
+         (in_word < unsigned'(WORD_INDEX_W'(pav_pkg::SYN_CB_DC))));
   end
 
   // ---------------------------------------------------------------------------
@@ -108,15 +108,15 @@ module pav_tq_cabac_bits
     highest   = '0;
     coded     = 1'b0;
     last      = '0;
-    final_pos = a_chroma_dc ? POS_W'(CHROMA_DC_LAST) : POS_W'(BLOCK_SIZE - 1);
+    final_pos = unsigned'(a_chroma_dc ? POS_W'(CHROMA_DC_LAST) : POS_W'(BLOCK_SIZE - 1));
     first_pos = a_ac ? POS_W'(1) : '0;
     for (int pos = 0; pos < BLOCK_SIZE; pos++) begin
       sum = sum + SUM_W'(a_weight[pos]);
       if (a_nonzero[pos]) begin
-        highest = POS_W'(pos);
+        highest = unsigned'(POS_W'(pos));
         coded   = 1'b1;
         // last_significant_coeff_flag follows every level but one at the final position
-        if (POS_W'(pos) != final_pos) begin
+        if (unsigned'(POS_W'(pos)) != final_pos) begin
           last = last + 1'b1;
         end
       end
@@ -138,7 +138,7 @@ module pav_tq_cabac_bits
   // Stage C, block bound with coded_block_flag
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    out_bits <= BOUND_W'(b_levels) + BOUND_W'(CONTEXT_BITS) * (BOUND_W'(b_map) + 1'b1);
+    out_bits <= BOUND_W'(b_levels) + unsigned'(BOUND_W'(CONTEXT_BITS)) * (BOUND_W'(b_map) + 1'b1);
     out_word <= b_word;
   end
 

@@ -184,7 +184,7 @@ bind pav_tq pav_tq_chk #(
   .pred_ready      (pred.ready),
   .pred_valid      (pred.valid),
   .pred_last       (pred.last),
-  .pred_final_row  (row_count == 5'(MB_ROWS - 1)),
+  .pred_final_row  (row_count == unsigned'(5'(MB_ROWS - 1))),
   .recon_row_valid (recon.row_valid),
   .recon_info_valid(recon.info_valid),
   .coef_valid      (syntax.coef_valid),

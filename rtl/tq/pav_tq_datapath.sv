@@ -184,7 +184,7 @@ module pav_tq_datapath
         sad_diff[index] <= (source > prediction) ? source - prediction : prediction - source;
       end
       sad_diff_chroma <= sad_row[4];
-      sad_diff_last   <= (sad_row == pav_pkg::MB_ROW_INDEX_W'(LAST_ROW));
+      sad_diff_last   <= (sad_row == unsigned'(pav_pkg::MB_ROW_INDEX_W'(LAST_ROW)));
     end
   end
 
@@ -656,7 +656,7 @@ module pav_tq_datapath
         end else if (sum > (INV_W + 1)'(255)) begin
           recon[4*row+col] <= '1;
         end else begin
-          recon[4*row+col] <= SAMPLE_W'(sum);
+          recon[4*row+col] <= unsigned'(SAMPLE_W'(sum));
         end
       end
     end
@@ -696,7 +696,7 @@ module pav_tq_datapath
       end
     end
     if (strip_full) begin
-      emit_base <= pav_pkg::MB_ROW_INDEX_W'(sample_row(recon_comp, recon_y, 0));
+      emit_base <= unsigned'(pav_pkg::MB_ROW_INDEX_W'(sample_row(recon_comp, recon_y, 0)));
     end
     if (emit_active) begin
       row_data  <= strip[emit_index];

@@ -66,7 +66,7 @@ module pav_tq_dequant
     if (select_valid) begin
       for (int index = 0; index < BLOCK_SIZE; index++) begin
         mul_product[index] <= PRODUCT_W'(select_level[index]) *
-            $signed({1'b0, select_scale[index]});
+            PRODUCT_W'($signed({1'b0, select_scale[index]}));
       end
       mul_tag    <= select_tag;
       mul_mode   <= select_mode;

@@ -117,16 +117,16 @@ module pav_tq_intra
   // Right column and bottom row of the reconstruction as it is written
   always_ff @(posedge clk) begin
     if (out_row_valid) begin
-      if (out_row < ROW_INDEX_W'(16)) begin
+      if (out_row < unsigned'(ROW_INDEX_W'(16))) begin
         right_luma[out_row[3:0]] <= out_row_data[ROW_W-1-:8];
       end else begin
         right_cb[out_row[2:0]] <= out_row_data[ROW_W-9-:8];
         right_cr[out_row[2:0]] <= out_row_data[ROW_W-1-:8];
       end
-      if (out_row == ROW_INDEX_W'(15)) begin
+      if (out_row == unsigned'(ROW_INDEX_W'(15))) begin
         bottom_luma <= out_row_data;
       end
-      if (out_row == ROW_INDEX_W'(MB_ROWS - 1)) begin
+      if (out_row == unsigned'(ROW_INDEX_W'(MB_ROWS - 1))) begin
         bottom_chroma <= out_row_data;
       end
     end
@@ -215,7 +215,7 @@ module pav_tq_intra
   logic                      setup_valid;
 
   assign setup_valid    = setup_request && !setup_started;
-  assign pred_req_valid = gen_active && (gen_count < 5'(PRED_BLOCKS));
+  assign pred_req_valid = gen_active && (gen_count < unsigned'(5'(PRED_BLOCKS)));
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -226,7 +226,7 @@ module pav_tq_intra
   end
 
   always_comb begin
-    if (gen_count < 5'(LUMA_BLOCKS)) begin
+    if (gen_count < unsigned'(5'(LUMA_BLOCKS))) begin
       pred_req_comp = COMP_LUMA;
       pred_req_x    = gen_count[1:0];
       pred_req_y    = gen_count[3:2];

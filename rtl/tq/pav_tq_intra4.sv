@@ -120,9 +120,9 @@ module pav_tq_intra4
       bottom_row   <= top_luma;
       right_column <= left_luma;
     end else if (loop_done) begin
-      for (int x = 0; x < 4; x++) bottom_row[4*block_x+x] <= recon[12+x];
-      for (int y = 0; y < 4; y++) right_column[4*block_y+y] <= recon[4*y+3];
-      corner[block_y] <= bottom_row[4*block_x+3];
+      for (int x = 0; x < 4; x++) bottom_row[4*int'(block_x)+x] <= recon[12+x];
+      for (int y = 0; y < 4; y++) right_column[4*int'(block_y)+y] <= recon[4*y+3];
+      corner[block_y] <= bottom_row[4*int'(block_x)+3];
     end
   end
 
@@ -151,13 +151,13 @@ module pav_tq_intra4
   // Edge index 4 is the top-left sample, left sample y sits at 3 - y and top
   // sample x at 5 + x
   always_comb begin
-    for (int y = 0; y < 4; y++) edge_now[3-y] = right_column[4*block_y+y];
+    for (int y = 0; y < 4; y++) edge_now[3-y] = right_column[4*int'(block_y)+y];
     if (block_x != '0) edge_now[4] = corner[block_y];
     else if (block_y != '0) edge_now[4] = left_luma[{2'(block_y-2'd1), 2'd3}];
     else edge_now[4] = top_left_luma;
     for (int x = 0; x < 4; x++) begin
-      edge_now[5+x] = bottom_row[4*block_x+x];
-      if (!block_top_right) edge_now[9+x] = bottom_row[4*block_x+3];
+      edge_now[5+x] = bottom_row[4*int'(block_x)+x];
+      if (!block_top_right) edge_now[9+x] = bottom_row[4*int'(block_x)+3];
       else if (block_x == 2'd3) edge_now[9+x] = top_right_luma[x];
       else edge_now[9+x] = bottom_row[{2'(block_x+2'd1), 2'(x)}];
     end
@@ -195,7 +195,7 @@ module pav_tq_intra4
       filter3      <= filter3_now;
       filter2      <= filter2_now;
       dc           <= dc_now;
-      mode         <= modes[4*block_y+block_x];
+      mode         <= modes[4*int'(block_y)+int'(block_x)];
     end
   end
 
@@ -249,7 +249,7 @@ module pav_tq_intra4
 
   // |W| <= 9180 for any residual, so the coefficient fits the narrower field
   always_comb begin
-    for (int k = 0; k < BLOCK_SIZE; k++) coefs[k] = TRANSFORM_W'(coef[k]);
+    for (int k = 0; k < BLOCK_SIZE; k++) coefs[k] = unsigned'(TRANSFORM_W'(coef[k]));
   end
 
   pav_intra4_recon u_recon (

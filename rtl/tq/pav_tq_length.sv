@@ -76,7 +76,7 @@ module pav_tq_length
     top  = '0;
     for (int bit_index = 0; bit_index < 17; bit_index++) begin
       if (code[bit_index]) begin
-        top = 5'(bit_index);
+        top = unsigned'(5'(bit_index));
       end
     end
     return UE_LEN_W'({top, 1'b1});
@@ -192,12 +192,12 @@ module pav_tq_length
   // ---------------------------------------------------------------------------
   function automatic logic [2:0] word_group(input logic [WORD_INDEX_W-1:0] word);
     logic [1:0] quadrant;
-    quadrant = 2'((word - WORD_INDEX_W'(pav_pkg::SYN_LUMA_AC0)) >> 2);
-    if (word == WORD_INDEX_W'(pav_pkg::SYN_LUMA_DC)) begin
+    quadrant = 2'((word - unsigned'(WORD_INDEX_W'(pav_pkg::SYN_LUMA_AC0))) >> 2);
+    if (word == unsigned'(WORD_INDEX_W'(pav_pkg::SYN_LUMA_DC))) begin
       return 3'(GROUP_LUMA_DC);
-    end else if (word < WORD_INDEX_W'(pav_pkg::SYN_CB_DC)) begin
-      return 3'(GROUP_QUADRANT0) + 3'(quadrant);
-    end else if (word < WORD_INDEX_W'(pav_pkg::SYN_CB_AC0)) begin
+    end else if (word < unsigned'(WORD_INDEX_W'(pav_pkg::SYN_CB_DC))) begin
+      return unsigned'(3'(GROUP_QUADRANT0)) + 3'(quadrant);
+    end else if (word < unsigned'(WORD_INDEX_W'(pav_pkg::SYN_CB_AC0))) begin
       return 3'(GROUP_CHROMA_DC);
     end
     return 3'(GROUP_CHROMA_AC);
@@ -279,7 +279,7 @@ module pav_tq_length
       default: ;
     endcase
     if (!mb_type_inter(mb_type) && p_slice) begin
-      type_value = type_value + 16'(P_INTRA_OFFSET);
+      type_value = type_value + unsigned'(16'(P_INTRA_OFFSET));
     end
   end
 
@@ -296,19 +296,20 @@ module pav_tq_length
     logic [  pav_pkg::MVD_W:0] suffix_code;
     logic [               3:0] top;
     logic [      LENGTH_W-1:0] bound;
-    magnitude = mvd[pav_pkg::MVD_W-1] ? pav_pkg::MVD_W'(-mvd) : pav_pkg::MVD_W'(mvd);
-    if (magnitude < pav_pkg::MVD_W'(MVD_PREFIX_MAX)) begin
-      bound = LENGTH_W'(CONTEXT_BITS) * (LENGTH_W'(magnitude) + 1'b1);
+    magnitude = unsigned'(mvd[pav_pkg::MVD_W-1] ? pav_pkg::MVD_W'(-mvd) : pav_pkg::MVD_W'(mvd));
+    if (magnitude < unsigned'(pav_pkg::MVD_W'(MVD_PREFIX_MAX))) begin
+      bound = unsigned'(LENGTH_W'(CONTEXT_BITS)) * (LENGTH_W'(magnitude) + 1'b1);
     end else begin
       // EG3 suffix of magnitude - 9 has 2 * floor(log2(magnitude - 1)) - 2 bins
       suffix_code = (pav_pkg::MVD_W + 1)'(magnitude) - 1'b1;
       top = '0;
       for (int bit_index = 0; bit_index <= pav_pkg::MVD_W; bit_index++) begin
         if (suffix_code[bit_index]) begin
-          top = 4'(bit_index);
+          top = unsigned'(4'(bit_index));
         end
       end
-      bound = LENGTH_W'(CONTEXT_BITS * MVD_PREFIX_MAX) + LENGTH_W'({top, 1'b0}) - LENGTH_W'(2);
+      bound = unsigned'(LENGTH_W'(CONTEXT_BITS * MVD_PREFIX_MAX)) + LENGTH_W'({top, 1'b0}) -
+          LENGTH_W'(2'd2);
     end
     if (magnitude != '0) begin
       bound = bound + 1'b1;
@@ -323,9 +324,9 @@ module pav_tq_length
   always_comb begin
     cabac_type_bins = '0;
     if (mb_type_inter(mb_type)) begin
-      cabac_type_bins = (mb_type == pav_pkg::MB_P_8X8) ? LENGTH_W'(7) : LENGTH_W'(3);
+      cabac_type_bins = (mb_type == pav_pkg::MB_P_8X8) ? LENGTH_W'(3'd7) : LENGTH_W'(2'd3);
     end else if (intra16) begin
-      cabac_type_bins = (cbp_chroma != '0) ? LENGTH_W'(6) : LENGTH_W'(5);
+      cabac_type_bins = (cbp_chroma != '0) ? LENGTH_W'(3'd6) : LENGTH_W'(3'd5);
     end else begin
       cabac_type_bins = LENGTH_W'(1);
     end
@@ -346,7 +347,7 @@ module pav_tq_length
     logic [QP_DELTA_MAP_W-1:0] delta_code;
     vector_bits = '0;
     for (int part = 0; part < 4; part++) begin
-      if (3'(part) < partitions) begin
+      if (unsigned'(3'(part)) < partitions) begin
         vector_bits = vector_bits + mvd_bound(mvds[part].x) + mvd_bound(mvds[part].y);
       end
     end
@@ -358,11 +359,11 @@ module pav_tq_length
     end
     if (intra16 || (mb_type == pav_pkg::MB_I_4X4)) begin
       context_bins = context_bins +
-          ((chroma_mode == pav_pkg::chroma_mode_e'(0)) ? LENGTH_W'(1) :
-           (chroma_mode == pav_pkg::chroma_mode_e'(1)) ? LENGTH_W'(2) : LENGTH_W'(3));
+          ((chroma_mode == pav_pkg::chroma_mode_e'(0)) ? LENGTH_W'(1'b1) :
+           (chroma_mode == pav_pkg::chroma_mode_e'(1)) ? LENGTH_W'(2'd2) : LENGTH_W'(2'd3));
     end
     if (!intra16) begin
-      context_bins = context_bins + ((cbp_chroma == '0) ? LENGTH_W'(5) : LENGTH_W'(6));
+      context_bins = context_bins + ((cbp_chroma == '0) ? LENGTH_W'(3'd5) : LENGTH_W'(3'd6));
     end
     delta_code = qp_delta[pav_pkg::QP_DELTA_W-1] ? QP_DELTA_MAP_W'(-{qp_delta, 1'b0}) :
         (qp_delta == '0) ? '0 : QP_DELTA_MAP_W'({qp_delta, 1'b0} - 1'b1);
@@ -371,9 +372,9 @@ module pav_tq_length
     end
 
     // Context-coded bins, then the bypass and terminate bins
-    cabac_header <= CABAC_HEADER_W'(LENGTH_W'(CONTEXT_BITS) * context_bins + vector_bits +
-                                    (intra16 ? LENGTH_W'(1) : '0) +
-                                    (last_mb ? LENGTH_W'(FLUSH_BITS) : LENGTH_W'(1)));
+    cabac_header <= CABAC_HEADER_W'(unsigned'(LENGTH_W'(CONTEXT_BITS)) * context_bins + vector_bits +
+                                    (intra16 ? LENGTH_W'(1'b1) : '0) +
+                                    (last_mb ? unsigned'(LENGTH_W'(FLUSH_BITS)) : LENGTH_W'(1'b1)));
   end
 
   logic [LENGTH_W-1:0] residual_sum;
@@ -421,10 +422,10 @@ module pav_tq_length
     end
     if (mb_type == pav_pkg::MB_P_8X8) begin
       // Four sub_mb_type ue(0)
-      header = header + LENGTH_W'(4);
+      header = header + unsigned'(LENGTH_W'(4));
     end
     for (int part = 0; part < 4; part++) begin
-      if (3'(part) < partitions) begin
+      if (unsigned'(3'(part)) < partitions) begin
         header = header + LENGTH_W'(se_length(16'(mvds[part].x))) +
             LENGTH_W'(se_length(16'(mvds[part].y)));
       end

@@ -129,8 +129,8 @@ module pav_tq_modes #(
       logic [3:0] mode_a;
       logic [3:0] mode_b;
       logic [3:0] predicted;
-      x = 2 * ((index >> 2) & 1) + (index & 1);
-      y = 2 * ((index >> 3) & 1) + ((index >> 1) & 1);
+      x = 2 * int'(index[2]) + int'(index[0]);
+      y = 2 * int'(index[3]) + int'(index[1]);
       mode = modes[4*y+x];
       mode_a = (x > 0) ? modes[4*y+x-1] : left_modes[y];
       mode_b = (y > 0) ? modes[4*(y-1)+x] : above[4*x+:4];

@@ -187,13 +187,13 @@ package pav_tq_pkg;
 
   function automatic logic [QP_DIV_W-1:0] qp_div6(input logic [QP_W-1:0] qp);
     logic [QP_W+DIV6_SHIFT-1:0] product;
-    product = (QP_W + DIV6_SHIFT)'(qp) * (QP_W + DIV6_SHIFT)'(DIV6_MUL);
+    product = (QP_W + DIV6_SHIFT)'(qp) * unsigned'((QP_W + DIV6_SHIFT)'(DIV6_MUL));
     return QP_DIV_W'(product >> DIV6_SHIFT);
   endfunction
 
   function automatic logic [QP_MOD_W-1:0] qp_mod6(input logic [QP_W-1:0] qp);
     logic [QP_W-1:0] base;
-    base = QP_W'(qp_div6(qp)) * QP_W'(6);
+    base = QP_W'(qp_div6(qp)) * unsigned'(QP_W'(6));
     return QP_MOD_W'(qp - base);
   endfunction
 

@@ -112,13 +112,13 @@ module pav_tq_pred_chroma
         use_top  = !setup_avail_left && setup_avail_top;
       end
       if (use_both) begin
-        total = (SUM_W + 1)'(sum_top[column]) + (SUM_W + 1)'(sum_left[row]) + (SUM_W + 1)'(4);
+        total = (SUM_W + 1)'(sum_top[column]) + (SUM_W + 1)'(sum_left[row]) + (SUM_W + 1)'(3'd4);
         dc_value[block] <= SAMPLE_W'(total >> 3);
       end else if (use_top) begin
-        total = (SUM_W + 1)'(sum_top[column]) + (SUM_W + 1)'(2);
+        total = (SUM_W + 1)'(sum_top[column]) + unsigned'((SUM_W + 1)'(2));
         dc_value[block] <= SAMPLE_W'(total >> 2);
       end else if (use_left) begin
-        total = (SUM_W + 1)'(sum_left[row]) + (SUM_W + 1)'(2);
+        total = (SUM_W + 1)'(sum_left[row]) + unsigned'((SUM_W + 1)'(2));
         dc_value[block] <= SAMPLE_W'(total >> 2);
       end else begin
         dc_value[block] <= SAMPLE_W'(128);
@@ -136,7 +136,8 @@ module pav_tq_pred_chroma
         + (GRADIENT_W + 7)'(32);
     slope_x <= SLOPE_W'(scaled_x >>> 6);
     slope_y <= SLOPE_W'(scaled_y >>> 6);
-    plane_origin <= PLANE_W'({setup_top[7], 4'b0}) + PLANE_W'({setup_left[7], 4'b0}) + PLANE_W'(16);
+    plane_origin <= signed'(PLANE_W'({setup_top[7], 4'b0})) +
+        signed'(PLANE_W'({setup_left[7], 4'b0})) + PLANE_W'(16);
   end
 
   // ---------------------------------------------------------------------------
@@ -187,7 +188,7 @@ module pav_tq_pred_chroma
         end else if (scaled > PLANE_W'(255)) begin
           sample = '1;
         end else begin
-          sample = SAMPLE_W'(scaled);
+          sample = unsigned'(SAMPLE_W'(scaled));
         end
         case (block_mode)
           MODE_VERTICAL:   block_pred[4*row+col] <= block_top[col];

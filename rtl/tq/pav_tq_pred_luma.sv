@@ -105,11 +105,11 @@ module pav_tq_pred_luma
     gradient_left <= GRADIENT_W'(partial_left[0]) + GRADIENT_W'(partial_left[1])
         + GRADIENT_W'(partial_left[2]) + GRADIENT_W'(partial_left[3]);
     if (setup_avail_top && setup_avail_left) begin
-      dc_value <= SAMPLE_W'((sum_top + sum_left + SUM_W'(16)) >> 5);
+      dc_value <= SAMPLE_W'((sum_top + sum_left + unsigned'(SUM_W'(16))) >> 5);
     end else if (setup_avail_left) begin
-      dc_value <= SAMPLE_W'((sum_left + SUM_W'(8)) >> 4);
+      dc_value <= SAMPLE_W'((sum_left + unsigned'(SUM_W'(8))) >> 4);
     end else if (setup_avail_top) begin
-      dc_value <= SAMPLE_W'((sum_top + SUM_W'(8)) >> 4);
+      dc_value <= SAMPLE_W'((sum_top + unsigned'(SUM_W'(8))) >> 4);
     end else begin
       dc_value <= SAMPLE_W'(128);
     end
@@ -124,9 +124,9 @@ module pav_tq_pred_luma
     slope_x <= SLOPE_W'(scaled_x >>> 6);
     slope_y <= SLOPE_W'(scaled_y >>> 6);
     plane_origin <= $signed(
-        {5'b0, setup_top[15], 4'b0}
+        {6'b0, setup_top[15], 4'b0}
     ) + $signed(
-        {5'b0, setup_left[15], 4'b0}
+        {6'b0, setup_left[15], 4'b0}
     ) + PLANE_W'(16);
   end
 
@@ -159,8 +159,8 @@ module pav_tq_pred_luma
       block_mode <= mode;
       block_base <= plane_origin + origin_term(slope_x, block_x) + origin_term(slope_y, block_y);
       for (int k = 0; k < 4; k++) begin
-        block_top[k]  <= setup_top[4*block_x+k];
-        block_left[k] <= setup_left[4*block_y+k];
+        block_top[k]  <= setup_top[4*int'(block_x)+k];
+        block_left[k] <= setup_left[4*int'(block_y)+k];
       end
     end
   end
@@ -181,7 +181,7 @@ module pav_tq_pred_luma
         end else if (scaled > PLANE_W'(255)) begin
           sample = '1;
         end else begin
-          sample = SAMPLE_W'(scaled);
+          sample = unsigned'(SAMPLE_W'(scaled));
         end
         case (block_mode)
           MODE_VERTICAL:   block_pred[4*row+col] <= block_top[col];

@@ -76,15 +76,15 @@ module pav_tq_quant
     in_control.clip = in_clip;
     case (in_mode)
       QMODE_LUMA_DC: begin
-        in_control.shift = SHIFT_W'(QBITS_BASE + 2) + SHIFT_W'(qp_div);
+        in_control.shift = unsigned'(SHIFT_W'(QBITS_BASE + 2)) + SHIFT_W'(qp_div);
         in_offset        = {offset, 2'b00};
       end
       QMODE_CHROMA_DC: begin
-        in_control.shift = SHIFT_W'(QBITS_BASE + 1) + SHIFT_W'(qp_div);
+        in_control.shift = unsigned'(SHIFT_W'(QBITS_BASE + 1)) + SHIFT_W'(qp_div);
         in_offset        = {1'b0, offset, 1'b0};
       end
       default: begin
-        in_control.shift = SHIFT_W'(QBITS_BASE) + SHIFT_W'(qp_div);
+        in_control.shift = unsigned'(SHIFT_W'(QBITS_BASE)) + SHIFT_W'(qp_div);
         in_offset        = {2'b00, offset};
       end
     endcase
@@ -104,7 +104,7 @@ module pav_tq_quant
         negative = in_coef[index][DC_SUM_W-1];
         factor   = quant_mf(qp_mod, is_dc ? CLASS_A : coef_class(index[2], index[0]));
         abs_negative[index]  <= negative;
-        abs_magnitude[index] <= negative ? MAG_W'(-in_coef[index]) : MAG_W'(in_coef[index]);
+        abs_magnitude[index] <= unsigned'(MAG_W'(negative ? -in_coef[index] : in_coef[index]));
         abs_mf[index]        <= in_zero ? '0 : factor;
       end
       abs_control <= in_control;

@@ -74,6 +74,7 @@ module pav_tq_record
   localparam int WORD_W = pav_pkg::SYNTAX_WORD_W;
   localparam int WORD_INDEX_W = pav_pkg::SYNTAX_WORD_INDEX_W;
   localparam int SLOT_W = pav_pkg::SYNTAX_SLOT_W;
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(pav_pkg::SYNTAX_SLOTS - 1);
   localparam int QP_RANGE = 52;
   localparam int signed DELTA_MAX = 25;
   localparam int signed DELTA_MIN = -26;
@@ -100,10 +101,10 @@ module pav_tq_record
   always_ff @(posedge clk) begin
     if (pcm_second_word) begin
       pcm_word_samples <= pcm_cr_word;
-      pcm_word_index   <= pcm_word_index + WORD_INDEX_W'(4);
+      pcm_word_index   <= pcm_word_index + unsigned'(WORD_INDEX_W'(4));
     end
     if (pcm_resp) begin
-      if (resp_count < 5'(16)) begin
+      if (resp_count < 5'd16) begin
         pcm_word_samples <= src_resp_data;
         pcm_word_index   <= WORD_INDEX_W'(resp_count);
       end else if (!resp_count[0]) begin
@@ -131,8 +132,8 @@ module pav_tq_record
       pcm_word_valid  <= 1'b0;
       pcm_second_word <= 1'b0;
     end else begin
-      pcm_word_valid  <= (pcm_resp && ((resp_count < 5'(16)) || resp_count[0])) || pcm_second_word;
-      pcm_second_word <= pcm_resp && (resp_count >= 5'(16)) && resp_count[0];
+      pcm_word_valid  <= (pcm_resp && ((resp_count < 5'd16) || resp_count[0])) || pcm_second_word;
+      pcm_second_word <= pcm_resp && (resp_count >= unsigned'(5'(16))) && resp_count[0];
     end
   end
 
@@ -257,7 +258,7 @@ module pav_tq_record
       qp_pred <= frame_qp;
     end else if (commit) begin
       qp_pred     <= qp_final;
-      syntax_slot <= (syntax_slot == SLOT_W'(pav_pkg::SYNTAX_SLOTS - 1)) ? '0 : syntax_slot + 1'b1;
+      syntax_slot <= (syntax_slot == LAST_SLOT) ? '0 : syntax_slot + 1'b1;
     end
   end
 

@@ -159,23 +159,24 @@ module pav_tq_seq
   // ---------------------------------------------------------------------------
   assign src_fire = src_req_valid && src_req_ready;
   assign strip_responses_done = (resp_count == 5'd4) || ((resp_count == 5'd3) && src_resp_valid);
-  assign pcm_responses_done = (resp_count == 5'(MB_ROWS - 1)) && src_resp_valid;
+  assign pcm_responses_done = (resp_count == unsigned'(5'(MB_ROWS - 1))) && src_resp_valid;
 
   // Luma strips of an intra 4x4 macroblock go through the closed loop
-  assign loop_strip = is_intra4 && (phase == PHASE_CODE) && (strip < 3'(FIRST_CHROMA_STRIP));
+  assign loop_strip = is_intra4 && (phase == PHASE_CODE) &&
+      (strip < unsigned'(3'(FIRST_CHROMA_STRIP)));
 
   // A P_Skip candidate fetches its source rows in order while the prediction
   // arrives, each row once its prediction row is in, and measures the SADs
   // row by row.
   assign sad_fetch = (state == ST_PRED_WAIT) && (phase == PHASE_SAD);
-  assign sad_request = |(pred_seen & (MB_ROWS'(1) << req_count));
+  assign sad_request = |(pred_seen & (MB_ROWS'(1'b1) << req_count));
   assign sad_row_valid = sad_fetch && src_resp_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || take_decision) begin
       pred_seen <= '0;
     end else if (pred_valid && pred_ready) begin
-      pred_seen <= pred_seen | (MB_ROWS'(1) << pred_row);
+      pred_seen <= pred_seen | (MB_ROWS'(1'b1) << pred_row);
     end
   end
 
@@ -187,7 +188,7 @@ module pav_tq_seq
       src_req_row   = ROW_INDEX_W'(req_count);
     end else if (state == ST_STRIP_REQ) begin
       src_req_valid = 1'b1;
-    end else if ((state == ST_PCM) && (req_count < 5'(MB_ROWS))) begin
+    end else if ((state == ST_PCM) && (req_count < unsigned'(5'(MB_ROWS)))) begin
       src_req_valid = 1'b1;
       src_req_row   = ROW_INDEX_W'(req_count);
     end
@@ -198,7 +199,7 @@ module pav_tq_seq
     issue_tag            = '0;
     issue_tag.kind       = ITEM_BLOCK;
     issue_tag.collect_dc = (phase == PHASE_COLLECT);
-    if (strip < 3'(FIRST_CHROMA_STRIP)) begin
+    if (strip < unsigned'(3'(FIRST_CHROMA_STRIP))) begin
       issue_tag.comp = COMP_LUMA;
       issue_tag.x    = issue_count;
       issue_tag.y    = strip[1:0];
@@ -281,7 +282,7 @@ module pav_tq_seq
 
         ST_PRED_GEN: begin
           gen_count <= gen_count + 1'b1;
-          if (gen_count == 5'(PRED_BLOCKS + 1)) begin
+          if (gen_count == unsigned'(5'(PRED_BLOCKS + 1))) begin
             state <= ST_STRIP_REQ;
             phase <= PHASE_COLLECT;
             strip <= is_intra4 ? 3'(FIRST_CHROMA_STRIP) : '0;
@@ -302,7 +303,7 @@ module pav_tq_seq
             if (pcm_responses_done) begin
               state <= ST_SKIP_REPORT;
             end
-          end else if (pred_valid && (row_count == 5'(MB_ROWS - 1))) begin
+          end else if (pred_valid && (row_count == unsigned'(5'(MB_ROWS - 1)))) begin
             state <= ST_STRIP_REQ;
             strip <= 3'(FIRST_CHROMA_STRIP);
           end
@@ -342,7 +343,7 @@ module pav_tq_seq
         ST_STRIP_ISSUE: begin
           issue_count <= issue_count + 1'b1;
           if (issue_count == 2'd3) begin
-            if (strip == 3'(STRIPS - 1)) begin
+            if (strip == unsigned'(3'(STRIPS - 1))) begin
               state <= ST_DRAIN;
             end else begin
               state <= ST_STRIP_REQ;

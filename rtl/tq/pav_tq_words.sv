@@ -37,11 +37,12 @@ module pav_tq_words
   function automatic logic [WORD_INDEX_W-1:0] block_word(input component_e comp,
                                                          input logic [1:0] x, input logic [1:0] y);
     case (comp)
-      COMP_CB: return WORD_INDEX_W'(pav_pkg::SYN_CB_AC0) + WORD_INDEX_W'({y[0], x[0]});
-      COMP_CR: return WORD_INDEX_W'(pav_pkg::SYN_CR_AC0) + WORD_INDEX_W'({y[0], x[0]});
+      COMP_CB: return unsigned'(WORD_INDEX_W'(pav_pkg::SYN_CB_AC0)) + WORD_INDEX_W'({y[0], x[0]});
+      COMP_CR: return unsigned'(WORD_INDEX_W'(pav_pkg::SYN_CR_AC0)) + WORD_INDEX_W'({y[0], x[0]});
       // Coding order of the 4x4 luma blocks
       default:
-      return WORD_INDEX_W'(pav_pkg::SYN_LUMA_AC0) + WORD_INDEX_W'({y[1], x[1], y[0], x[0]});
+      return unsigned'(WORD_INDEX_W'(pav_pkg::SYN_LUMA_AC0)) +
+          WORD_INDEX_W'({y[1], x[1], y[0], x[0]});
     endcase
   endfunction
 
@@ -61,7 +62,7 @@ module pav_tq_words
       level_nonzero[index] = (level[index] != '0);
     end
     for (int scan = 0; scan < BLOCK_SIZE; scan++) begin
-      scan_word[LEVEL_W*scan+:LEVEL_W] = level[zigzag_raster(scan)];
+      scan_word[LEVEL_W*scan+:LEVEL_W] = unsigned'(level[zigzag_raster(scan)]);
     end
     if (level_tag.ac_only) begin
       scan_word[LEVEL_W-1:0] = '0;
@@ -74,8 +75,8 @@ module pav_tq_words
     logic [  CHROMA_LANES*LEVEL_W-1:0] cr_next;
     cb_word = '0;
     for (int index = 0; index < CHROMA_LANES; index++) begin
-      cb_word[LEVEL_W*index+:LEVEL_W] = level[index];
-      cr_next[LEVEL_W*index+:LEVEL_W] = level[CHROMA_LANES+index];
+      cb_word[LEVEL_W*index+:LEVEL_W] = unsigned'(level[index]);
+      cr_next[LEVEL_W*index+:LEVEL_W] = unsigned'(level[CHROMA_LANES+index]);
     end
     word_data <= scan_word;
     cr_word   <= cr_next;
