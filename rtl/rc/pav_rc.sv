@@ -4,7 +4,6 @@
 // -----------------------------------------------------------------------------
 
 module pav_rc
-  import pav_pkg::*;
   import pav_rc_pkg::*;
 (
     input logic             clk,

@@ -151,14 +151,14 @@ module pav_rc_chk
   assert property (mb_qp_valid && mb_lifted |-> rate_on && cfg.coding.rc_mode != RC_FIXED_QP);
 
   a_lifted_qp :
-  assert property (mb_qp_valid && mb_lifted |-> mb_qp == QP_W'(QP_LIFTED));
+  assert property (mb_qp_valid && mb_lifted |-> mb_qp == unsigned'(QP_W'(QP_LIFTED)));
 
   a_lifted_not_forced :
   assert property (mb_qp_valid |-> !(mb_lifted && mb_forced));
 
   a_filler_size :
   assert property (filler_valid |-> filler_bytes == '0 ||
-                   filler_bytes >= BYTE_COUNT_W'(FILLER_MIN_BITS / 8));
+                   filler_bytes >= unsigned'(BYTE_COUNT_W'(FILLER_MIN_BITS / 8)));
 
   a_level_range :
   assert property (level < (BUFFER_W)'(1) <<< (BUFFER_W - 2) &&

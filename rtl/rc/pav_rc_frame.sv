@@ -298,7 +298,7 @@ module pav_rc_frame
   logic signed [  QP_W+2:0] idr_qp;
   logic        [  QP_W-1:0] answer_qp;
 
-  assign idr_qp = $signed({3'b000, qp_state}) - (QP_W + 3)'(2) + (QP_W + 3)'(6 * raise);
+  assign idr_qp = $signed({3'b000, qp_state}) - (QP_W + 3)'(2) + (QP_W + 3)'(6 * int'(raise));
 
   always_comb begin
     if (pic_mode == RC_FIXED_QP) begin
@@ -310,7 +310,7 @@ module pav_rc_frame
     end else if (idr_qp > $signed({3'b000, pic_qp_max})) begin
       answer_qp = pic_qp_max;
     end else begin
-      answer_qp = QP_W'(idr_qp);
+      answer_qp = unsigned'(QP_W'(idr_qp));
     end
   end
 
@@ -346,9 +346,9 @@ module pav_rc_frame
 
   always_comb begin
     if (state == F_ROOM) begin
-      div_numerator = DIV_N_W'(room);
+      div_numerator = unsigned'(DIV_N_W'(room));
     end else begin
-      div_numerator = DIV_N_W'(credit) + DIV_N_W'(pic_fps) - 1'b1;
+      div_numerator = unsigned'(DIV_N_W'(credit)) + DIV_N_W'(pic_fps) - 1'b1;
     end
   end
 
@@ -356,7 +356,7 @@ module pav_rc_frame
       SHORT_W'(div_quotient)
   ) - $signed(
       SHORT_W'(size)
-  ) : '0;
+  ) : SHORT_W'(0);
   assign window_short = $signed(
       SHORT_W'(pic_bitrate)
   ) - $signed(
@@ -368,26 +368,26 @@ module pav_rc_frame
   );
 
   always_comb begin
-    shortfall = (level_short > 0) ? level_short : '0;
+    shortfall = (level_short > 0) ? level_short : SHORT_W'(0);
     if (history_full && window_short > shortfall) begin
       shortfall = window_short;
     end
-    rounded       = (SHORT_W'(shortfall) + SHORT_W'(7)) & ~SHORT_W'(7);
+    rounded       = unsigned'((SHORT_W'(shortfall) + SHORT_W'(7)) & ~SHORT_W'(7));
     filler_wanted = FILLER_W'(rounded >> 3);
-    if (rounded != '0 && rounded < SHORT_W'(FILLER_MIN_BITS)) begin
+    if (rounded != '0 && rounded < unsigned'(SHORT_W'(FILLER_MIN_BITS))) begin
       filler_wanted = FILLER_W'(FILLER_MIN_BITS / 8);
     end
   end
 
   // Filler never empties the decoder buffer
-  assign filler_cap = room_divided ? (div_quotient & ~DIV_N_W'(7)) : '0;
+  assign filler_cap = room_divided ? (div_quotient & ~DIV_N_W'(3'd7)) : '0;
 
   always_comb begin
     filler_next = {filler_raw, 3'b000};
     if (DIV_N_W'(filler_next) > filler_cap) begin
       filler_next = BITS_W'(filler_cap);
     end
-    if (filler_next < BITS_W'(FILLER_MIN_BITS)) begin
+    if (filler_next < unsigned'(BITS_W'(FILLER_MIN_BITS))) begin
       filler_next = '0;
     end
   end
@@ -538,7 +538,7 @@ module pav_rc_frame
         end
         F_RAISE: begin
           if (!(pic_cbr && pic_idr) || raise_room >= ROOM_W'(natural) ||
-              raise == 4'(RAISE_MAX)) begin
+              raise == unsigned'(4'(RAISE_MAX))) begin
             state <= F_ANSWER;
           end
         end
@@ -598,10 +598,10 @@ module pav_rc_frame
         end
         F_LEVEL: begin
           if (pic_cbr) begin
-            level <= level + BUFFER_W'(mul_product) + BUFFER_W'(size_product) -
-                BUFFER_W'(pic_bitrate);
-          end else if (level + BUFFER_W'(size_product) > BUFFER_W'(pic_bitrate)) begin
-            level <= level + BUFFER_W'(size_product) - BUFFER_W'(pic_bitrate);
+            level <= level + signed'(BUFFER_W'(mul_product)) + signed'(BUFFER_W'(size_product)) -
+                signed'(BUFFER_W'(pic_bitrate));
+          end else if (unsigned'(level) + BUFFER_W'(size_product) > BUFFER_W'(pic_bitrate)) begin
+            level <= level + signed'(BUFFER_W'(size_product)) - signed'(BUFFER_W'(pic_bitrate));
           end else begin
             level <= '0;
           end
@@ -617,7 +617,7 @@ module pav_rc_frame
             end else if (stepped > $signed({3'b000, pic_qp_max})) begin
               qp_state <= pic_qp_max;
             end else begin
-              qp_state <= QP_W'(stepped);
+              qp_state <= unsigned'(QP_W'(stepped));
             end
           end
           state <= F_HISTORY;
@@ -653,7 +653,7 @@ module pav_rc_frame
         mul_b <= COUNT_MB_W'(pic_fps);
       end
       F_BASE: begin
-        mul_a <= TARGET_W'(window_room);
+        mul_a <= unsigned'(TARGET_W'(window_room));
         mul_b <= COUNT_MB_W'(pic_fps);
       end
       F_PREP_TOTAL: begin
@@ -682,8 +682,8 @@ module pav_rc_frame
       ) - LIMIT_W'(level) + $signed(
           LIMIT_W'(pic_bitrate)
       );
-      base <= TARGET_W'(pic_idr ? (vbr_target <<< 2) : vbr_target);
-      natural <= TARGET_W'(pic_idr ? ((bitrate_wide - error_held) <<< 2) : (bitrate_wide - error_held));
+      base <= unsigned'(TARGET_W'(pic_idr ? (vbr_target <<< 2) : vbr_target));
+      natural <= unsigned'(TARGET_W'(pic_idr ? ((bitrate_wide - error_held) <<< 2) : (bitrate_wide - error_held)));
     end
     if (state == F_BASE) begin
       capped <= '0;
@@ -700,7 +700,7 @@ module pav_rc_frame
       raise      <= '0;
     end
     if (state == F_RAISE && pic_cbr && pic_idr && raise_room < ROOM_W'(natural) &&
-        raise != 4'(RAISE_MAX)) begin
+        raise != unsigned'(4'(RAISE_MAX))) begin
       raise_room <= raise_room << 1;
       raise      <= raise + 1'b1;
     end
@@ -742,11 +742,11 @@ module pav_rc_frame
   // Multiples of the target, a cycle ahead of the comparison
   always_ff @(posedge clk) begin
     if (state == F_SCALE) begin
-      target_51 <= (TARGET_W + 6)'(target) * (TARGET_W + 6)'(STEP_DOWN2);
-      target_81 <= (TARGET_W + 7)'(target) * (TARGET_W + 7)'(STEP_UP2);
-      target_57 <= (TARGET_W + 6)'(target) * (TARGET_W + 6)'(STEP_DOWN1);
-      target_9  <= (TARGET_W + 4)'(target) * (TARGET_W + 4)'(STEP_UP1 / 8);
-      target_5  <= (TARGET_W + 3)'(target) * (TARGET_W + 3)'(STEP_DOWN3 / 8);
+      target_51 <= (TARGET_W + 6)'(target) * unsigned'((TARGET_W + 6)'(STEP_DOWN2));
+      target_81 <= (TARGET_W + 7)'(target) * unsigned'((TARGET_W + 7)'(STEP_UP2));
+      target_57 <= (TARGET_W + 6)'(target) * unsigned'((TARGET_W + 6)'(STEP_DOWN1));
+      target_9  <= (TARGET_W + 4)'(target) * unsigned'((TARGET_W + 4)'(STEP_UP1 / 8));
+      target_5  <= (TARGET_W + 3)'(target) * unsigned'((TARGET_W + 3)'(STEP_DOWN3 / 8));
     end
   end
 

@@ -51,7 +51,7 @@ module pav_rc_limit
 
   assign idr = (cfg.frame_type != FRAME_P);
   assign refresh = cfg.coding.refresh_enable;
-  assign rmax = (cfg.coding.ipcm_limit > RMAX_W'(RMAX_FLOOR)) ? cfg.coding.ipcm_limit :
+  assign rmax = (cfg.coding.ipcm_limit > unsigned'(RMAX_W'(RMAX_FLOOR))) ? cfg.coding.ipcm_limit :
       RMAX_W'(RMAX_FLOOR);
   assign rmax_triple = (RMAX_W + 2)'(rmax) + {1'b0, rmax, 1'b0};
 
@@ -113,7 +113,7 @@ module pav_rc_limit
   assign columns_intra = (MB_X_W + 1)'(column) + 1'b1;
   assign rows_below = cfg.height_mbs - (MB_Y_W + 1)'(pos_y) - 1'b1;
   assign row_intra = (pos_x <= column) ? (columns_intra - (MB_X_W + 1)'(pos_x)) : '0;
-  assign early = (pos_index >= MB_INDEX_W'(MB_DELAY - 1)) ? EARLY_W'(MB_DELAY - 1) :
+  assign early = (pos_index >= unsigned'(MB_INDEX_W'(MB_DELAY - 1))) ? EARLY_W'(MB_DELAY - 1) :
       EARLY_W'(pos_index);
 
   // Stage 1: remaining macroblocks and those with the intra reserve
@@ -143,9 +143,9 @@ module pav_rc_limit
   logic [RESERVE_W-1:0] reserve;
 
   always_ff @(posedge clk) begin
-    reserve <= RESERVE_W'(remaining) * RESERVE_W'(3 * RESERVE_SKIP) +
-        RESERVE_W'(remaining_intra) * RESERVE_W'(3 * (RESERVE_INTRA - RESERVE_SKIP)) +
-        RESERVE_W'(3 * RESERVE_LAST) + RESERVE_W'(reserve_early);
+    reserve <= RESERVE_W'(remaining) * unsigned'(RESERVE_W'(3 * RESERVE_SKIP)) +
+        RESERVE_W'(remaining_intra) * unsigned'(RESERVE_W'(3 * (RESERVE_INTRA - RESERVE_SKIP))) +
+        unsigned'(RESERVE_W'(3 * RESERVE_LAST)) + RESERVE_W'(reserve_early);
   end
 
   // Stage 3: demand 2 S + 3 reserve, then times F

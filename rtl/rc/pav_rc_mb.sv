@@ -125,7 +125,7 @@ module pav_rc_mb
   logic                  lifted;
   logic                  counted;
 
-  assign delayed   = (pos_index >= MB_INDEX_W'(MB_DELAY));
+  assign delayed   = (pos_index >= unsigned'(MB_INDEX_W'(MB_DELAY)));
   assign in_column = (pos_x == column);
 
   always_ff @(posedge clk) begin
@@ -284,7 +284,7 @@ module pav_rc_mb
       end else if (raised > $signed({2'b00, cfg.coding.qp_max})) begin
         qp <= cfg.coding.qp_max;
       end else begin
-        qp <= QP_W'(raised);
+        qp <= unsigned'(QP_W'(raised));
       end
       force_intra <= (cfg.frame_type == FRAME_P) && cfg.coding.refresh_enable && in_column;
       forced <= rate_on && limit_forced;
