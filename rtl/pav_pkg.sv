@@ -249,13 +249,6 @@ package pav_pkg;
   // Macroblock types
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [2:0] {
-    PART_16X16 = 3'd0,
-    PART_16X8  = 3'd1,
-    PART_8X16  = 3'd2,
-    PART_8X8   = 3'd3
-  } part_type_e;
-
   typedef enum logic [3:0] {
     MB_P_SKIP  = 4'd0,
     MB_P_16X16 = 4'd1,
@@ -357,25 +350,6 @@ package pav_pkg;
     logic [BLOCKS_4X4-1:0] nonzero;  // luma 4x4 blocks in raster order
     mv_t [BLOCKS_4X4-1:0]  vectors;  // luma 4x4 blocks in raster order
   } dbk_info_t;
-
-  // Neighbour line buffer entry, per macroblock column
-  typedef struct packed {
-    logic            available;
-    logic            intra;
-    mv_t [3:0]       bottom_vectors;       // bottom row of 4x4 blocks, left to right
-    logic [3:0][3:0] bottom_intra4_modes;
-    logic [3:0][4:0] bottom_total_coeff;
-  } nbr_info_t;
-
-  // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-
-  function automatic logic [QP_W-1:0] clip_qp(input int value);
-    if (value < 0) return '0;
-    if (value > 51) return QP_W'(51);
-    return QP_W'(value);
-  endfunction
 
   /* verilator lint_on UNUSEDPARAM */
 
