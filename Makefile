@@ -52,12 +52,43 @@ check: lint test elab coverage mutants formal
 # Lint
 # -----------------------------------------------------------------------------
 
+# slang runs with every warning on, and any warning fails the build. The
+# classes below are off, each for the reason above it.
+
+# Signals left unread on purpose are already checked by Verilator
+# (UNUSEDSIGNAL), and the sinks and waivers that mark them are what slang
+# would report here.
+SLANG_WAIVERS := -Wno-unused-but-set-variable
+
+# A width cast in parameterized code is exact in some builds or instances and
+# needed in others (COUNT_W'(read_index) in the FIFO), and a cast that keeps
+# the type cannot change a value.
+SLANG_WAIVERS += -Wno-useless-cast
+
+# Every case over an enumeration has a default. This class also asks for each
+# value by name, while case-enum, which reports a case without a default, stays
+# on.
+SLANG_WAIVERS += -Wno-case-enum-explicit
+
+# A packed array of bytes or words and a vector of the same width hold the
+# same bits in the same order. Width mismatches are still reported.
+SLANG_WAIVERS += -Wno-packed-array-conv
+
+# Package constants are shared by all units and by the testbenches, and not
+# every build reads every one (pav_pkg waives Verilator UNUSEDPARAM for this).
+SLANG_WAIVERS += -Wno-unused-package-parameter
+
+# The SRAM macro models keep the macro's pin list, and their BIST and delay
+# pins are not modelled. Only these files are exempt, so unused-port stays on
+# for the design.
+SLANG_WAIVERS += --suppress-warnings '$(RTL)/lib/sram_models/RM_IHPSG13_*'
+
 lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(call build_params,$*) $(SIM_LISTS)
-	$(SLANG) --quiet --top $(TOP) $(call build_params,$*) $(SIM_LISTS) -Weverything \
-	  -Wno-unused-but-set-variable -Wno-unused-def
+	$(SLANG) --quiet --top $(TOP) $(call build_params,$*) $(SIM_LISTS) -Weverything -Werror \
+	  --error-limit 0 $(SLANG_WAIVERS)
 	@echo "PASS lint-$*"
 
 # -----------------------------------------------------------------------------
