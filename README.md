@@ -64,7 +64,9 @@ make check
 ```
 
 which runs `lint` (Verilator `-Wall` and slang on the default, smallest,
-largest and 64-bit builds), `test` (the unit and top-level tests listed in
+largest and 64-bit builds, where any warning fails and the slang classes that
+are left out are listed in the Makefile with their reasons), `test` (the unit
+and top-level tests listed in
 `UNIT_TESTS` of the Makefile, on fixed seeds, with random initial state and
 assertions on), `elab` (the synthesis tool's elaboration with no latch, loop,
 undriven or multiply driven net), `coverage` (line, branch and cover point
