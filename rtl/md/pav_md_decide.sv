@@ -443,7 +443,7 @@ module pav_md_decide
 
   // The limit under CABAC is capped, which bounds the bytes the entropy coder
   // holds back for a flagged macroblock
-  assign limit = (cabac && (ipcm_limit > 16'(IPCM_LIMIT_CABAC_CAP))) ?
+  assign limit = (cabac && (ipcm_limit > unsigned'(16'(IPCM_LIMIT_CABAC_CAP)))) ?
       16'(IPCM_LIMIT_CABAC_CAP) : ipcm_limit;
 
   assign both_taken = (mc_seen || mc_taken) && (tq_seen || tq_taken);

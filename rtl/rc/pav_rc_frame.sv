@@ -337,7 +337,7 @@ module pav_rc_frame
 
   assign rate_qp = $signed(
       {3'b000, qp_state}
-  ) - (pic_idr ? (QP_W + 3)'(2) : '0) + $signed(
+  ) - (pic_idr ? (QP_W + 3)'(2) : (QP_W + 3)'(0)) + $signed(
       (QP_W + 3)'(squeeze)
   );
 
@@ -351,7 +351,7 @@ module pav_rc_frame
     end else if (rate_qp > $signed({3'b000, pic_qp_max})) begin
       answer_qp = pic_qp_max;
     end else begin
-      answer_qp = QP_W'(rate_qp);
+      answer_qp = unsigned'(QP_W'(rate_qp));
     end
   end
 
@@ -389,9 +389,9 @@ module pav_rc_frame
 
   always_comb begin
     if (state == F_ROOM) begin
-      div_numerator = DIV_N_W'(room);
+      div_numerator = unsigned'(DIV_N_W'(room));
     end else begin
-      div_numerator = DIV_N_W'(credit) + DIV_N_W'(pic_fps) - 1'b1;
+      div_numerator = unsigned'(DIV_N_W'(credit)) + DIV_N_W'(pic_fps) - 1'b1;
     end
   end
 
@@ -399,7 +399,7 @@ module pav_rc_frame
       SHORT_W'(div_quotient)
   ) - $signed(
       SHORT_W'(size)
-  ) : '0;
+  ) : SHORT_W'(0);
   assign window_short = $signed(
       SHORT_W'(pic_bitrate)
   ) - $signed(
@@ -411,13 +411,13 @@ module pav_rc_frame
   );
 
   always_comb begin
-    shortfall = (level_short > 0) ? level_short : '0;
+    shortfall = (level_short > 0) ? level_short : SHORT_W'(0);
     if (history_full && window_short > shortfall) begin
       shortfall = window_short;
     end
-    rounded       = (SHORT_W'(shortfall) + SHORT_W'(7)) & ~SHORT_W'(7);
+    rounded       = unsigned'((SHORT_W'(shortfall) + SHORT_W'(7)) & ~SHORT_W'(7));
     filler_wanted = FILLER_W'(rounded >> 3);
-    if (rounded != '0 && rounded < SHORT_W'(FILLER_MIN_BITS)) begin
+    if (rounded != '0 && rounded < unsigned'(SHORT_W'(FILLER_MIN_BITS))) begin
       filler_wanted = FILLER_W'(FILLER_MIN_BITS / 8);
     end
   end
@@ -430,14 +430,14 @@ module pav_rc_frame
   end
 
   // Filler never empties the decoder buffer
-  assign filler_cap = room_divided ? (div_quotient & ~DIV_N_W'(7)) : '0;
+  assign filler_cap = room_divided ? (div_quotient & ~DIV_N_W'(3'd7)) : '0;
 
   always_comb begin
     filler_next = {filler_raw, 3'b000};
     if (DIV_N_W'(filler_next) > filler_cap) begin
       filler_next = BITS_W'(filler_cap);
     end
-    if (filler_next < BITS_W'(FILLER_MIN_BITS)) begin
+    if (filler_next < unsigned'(BITS_W'(FILLER_MIN_BITS))) begin
       filler_next = '0;
     end
   end
@@ -634,13 +634,13 @@ module pav_rc_frame
           if (pic_cbr && raise != '0 && raise_room >= ROOM_W'(natural)) begin
             mul_start <= 1'b1;
             state     <= F_FINE;
-          end else if (!pic_cbr || raise_room >= ROOM_W'(natural) || raise == 4'(RAISE_MAX)) begin
+          end else if (!pic_cbr || raise_room >= ROOM_W'(natural) || raise == unsigned'(4'(RAISE_MAX))) begin
             state <= F_ANSWER;
           end
         end
         F_FINE: begin
           if (mul_done) begin
-            if (fine_met || fine == FINE_W'(FINE_LAST)) begin
+            if (fine_met || fine == unsigned'(FINE_W'(FINE_LAST))) begin
               state <= F_ANSWER;
             end else begin
               mul_start <= 1'b1;
@@ -703,10 +703,10 @@ module pav_rc_frame
         end
         F_LEVEL: begin
           if (pic_cbr) begin
-            level <= level + BUFFER_W'(mul_product) + BUFFER_W'(size_product) -
-                BUFFER_W'(pic_bitrate);
-          end else if (level + BUFFER_W'(size_product) > BUFFER_W'(pic_bitrate)) begin
-            level <= level + BUFFER_W'(size_product) - BUFFER_W'(pic_bitrate);
+            level <= level + signed'(BUFFER_W'(mul_product)) + signed'(BUFFER_W'(size_product)) -
+                signed'(BUFFER_W'(pic_bitrate));
+          end else if (unsigned'(level) + BUFFER_W'(size_product) > BUFFER_W'(pic_bitrate)) begin
+            level <= level + signed'(BUFFER_W'(size_product)) - signed'(BUFFER_W'(pic_bitrate));
           end else begin
             level <= '0;
           end
@@ -722,7 +722,7 @@ module pav_rc_frame
             end else if (stepped > $signed({3'b000, pic_qp_max})) begin
               qp_state <= pic_qp_max;
             end else begin
-              qp_state <= QP_W'(stepped);
+              qp_state <= unsigned'(QP_W'(stepped));
             end
           end
           state <= F_HISTORY;
@@ -761,7 +761,7 @@ module pav_rc_frame
         mul_b <= COUNT_MB_W'(pic_fps);
       end
       F_BASE: begin
-        mul_a <= TARGET_W'(window_room);
+        mul_a <= unsigned'(TARGET_W'(window_room));
         mul_b <= COUNT_MB_W'(pic_fps);
       end
       F_PREP_TOTAL: begin
@@ -797,8 +797,8 @@ module pav_rc_frame
       ) - LIMIT_W'(level) + $signed(
           LIMIT_W'(pic_bitrate)
       );
-      base <= TARGET_W'(pic_idr ? (vbr_target <<< 2) : vbr_target);
-      natural <= TARGET_W'(pic_idr ? ((bitrate_wide - error_held) <<< 2) : (bitrate_wide - error_held));
+      base <= unsigned'(TARGET_W'(pic_idr ? (vbr_target <<< 2) : vbr_target));
+      natural <= unsigned'(TARGET_W'(pic_idr ? ((bitrate_wide - error_held) <<< 2) : (bitrate_wide - error_held)));
     end
     if (state == F_BASE) begin
       capped <= '0;
@@ -815,7 +815,7 @@ module pav_rc_frame
       raise      <= '0;
     end
     if (state == F_RAISE && pic_cbr && raise_room < ROOM_W'(natural) &&
-        raise != 4'(RAISE_MAX)) begin
+        raise != unsigned'(4'(RAISE_MAX))) begin
       raise_room <= raise_room << 1;
       raise      <= raise + 1'b1;
     end
@@ -832,8 +832,8 @@ module pav_rc_frame
     end
     if (state == F_FINE && mul_done) begin
       if (fine_met) begin
-        squeeze <= SQUEEZE_W'(6 * (int'(raise) - 1)) + SQUEEZE_W'(fine);
-      end else if (fine == FINE_W'(FINE_LAST)) begin
+        squeeze <= unsigned'(SQUEEZE_W'(6 * (int'(raise) - 1))) + SQUEEZE_W'(fine);
+      end else if (fine == unsigned'(FINE_W'(FINE_LAST))) begin
         squeeze <= SQUEEZE_W'(6 * raise);
       end else begin
         fine <= fine + 1'b1;
@@ -877,11 +877,11 @@ module pav_rc_frame
   // Multiples of the target, a cycle ahead of the comparison
   always_ff @(posedge clk) begin
     if (state == F_SCALE) begin
-      target_51 <= (TARGET_W + 6)'(target) * (TARGET_W + 6)'(STEP_DOWN2);
-      target_81 <= (TARGET_W + 7)'(target) * (TARGET_W + 7)'(STEP_UP2);
-      target_57 <= (TARGET_W + 6)'(target) * (TARGET_W + 6)'(STEP_DOWN1);
-      target_9  <= (TARGET_W + 4)'(target) * (TARGET_W + 4)'(STEP_UP1 / 8);
-      target_5  <= (TARGET_W + 3)'(target) * (TARGET_W + 3)'(STEP_DOWN3 / 8);
+      target_51 <= (TARGET_W + 6)'(target) * unsigned'((TARGET_W + 6)'(STEP_DOWN2));
+      target_81 <= (TARGET_W + 7)'(target) * unsigned'((TARGET_W + 7)'(STEP_UP2));
+      target_57 <= (TARGET_W + 6)'(target) * unsigned'((TARGET_W + 6)'(STEP_DOWN1));
+      target_9  <= (TARGET_W + 4)'(target) * unsigned'((TARGET_W + 4)'(STEP_UP1 / 8));
+      target_5  <= (TARGET_W + 3)'(target) * unsigned'((TARGET_W + 3)'(STEP_DOWN3 / 8));
     end
   end
 

@@ -77,6 +77,7 @@ module pav_tq_record
   localparam int WORD_W = pav_pkg::SYNTAX_WORD_W;
   localparam int WORD_INDEX_W = pav_pkg::SYNTAX_WORD_INDEX_W;
   localparam int SLOT_W = pav_pkg::SYNTAX_SLOT_W;
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(pav_pkg::SYNTAX_SLOTS - 1);
   localparam int QP_RANGE = 52;
   localparam int signed DELTA_MAX = 25;
   localparam int signed DELTA_MIN = -26;
@@ -123,7 +124,7 @@ module pav_tq_record
   assign capture_rows  = cabac && !decided.forced_intra16;
   assign pcm_base      = cabac ? WORD_INDEX_W'(pav_pkg::SYN_PCM0) : '0;
   assign pcm_row_valid = out_row_valid && (pcm_rows || (capture_rows && coded_rows));
-  assign chroma_pair   = (out_row - ROW_INDEX_W'(16)) >> 1;
+  assign chroma_pair   = (out_row - unsigned'(ROW_INDEX_W'(16))) >> 1;
 
   // Prediction rows of a P_Skip candidate arrive in any order and are never
   // the final rows of a flagged macroblock, so only coded rows are captured
@@ -147,11 +148,11 @@ module pav_tq_record
   // A Cr word never meets a row that pushes a word, because the row after an
   // odd chroma row is an even one
   always_ff @(posedge clk) begin
-    if (pcm_row_valid && (out_row >= ROW_INDEX_W'(16)) && !out_row[0]) begin
+    if (pcm_row_valid && (out_row >= unsigned'(ROW_INDEX_W'(16))) && !out_row[0]) begin
       pcm_chroma_even <= out_row_data;
     end
-    if (pcm_row_valid && (out_row >= ROW_INDEX_W'(16)) && out_row[0]) begin
-      pcm_cr_index <= pcm_base + WORD_INDEX_W'(20) + WORD_INDEX_W'(chroma_pair);
+    if (pcm_row_valid && (out_row >= unsigned'(ROW_INDEX_W'(16))) && out_row[0]) begin
+      pcm_cr_index <= pcm_base + unsigned'(WORD_INDEX_W'(20)) + WORD_INDEX_W'(chroma_pair);
       for (int k = 0; k < 8; k++) begin
         pcm_cr_word[8*k+:8]     <= pcm_chroma_even[16*k+8+:8];
         pcm_cr_word[8*(k+8)+:8] <= out_row_data[16*k+8+:8];
@@ -163,7 +164,7 @@ module pav_tq_record
     if (!rst_n || abort) begin
       pcm_cr_pending <= 1'b0;
     end else begin
-      pcm_cr_pending <= pcm_row_valid && (out_row >= ROW_INDEX_W'(16)) && out_row[0];
+      pcm_cr_pending <= pcm_row_valid && (out_row >= unsigned'(ROW_INDEX_W'(16))) && out_row[0];
     end
   end
 
@@ -173,12 +174,12 @@ module pav_tq_record
     if (pcm_cr_pending) begin
       pcm_push       = 1'b1;
       pcm_push_entry = {pcm_cr_index, pcm_cr_word};
-    end else if (pcm_row_valid && (out_row < ROW_INDEX_W'(16))) begin
+    end else if (pcm_row_valid && (out_row < unsigned'(ROW_INDEX_W'(16)))) begin
       pcm_push       = 1'b1;
       pcm_push_entry = {pcm_base + WORD_INDEX_W'(out_row), out_row_data};
     end else if (pcm_row_valid && out_row[0]) begin
       pcm_push       = 1'b1;
-      pcm_push_entry = {pcm_base + WORD_INDEX_W'(16) + WORD_INDEX_W'(chroma_pair), pcm_cb_word};
+      pcm_push_entry = {pcm_base + unsigned'(WORD_INDEX_W'(16)) + WORD_INDEX_W'(chroma_pair), pcm_cb_word};
     end
   end
 
@@ -339,7 +340,7 @@ module pav_tq_record
     end else if (commit) begin
       qp_pred     <= qp_final;
       qp_pcm      <= qp_pred;
-      syntax_slot <= (syntax_slot == SLOT_W'(pav_pkg::SYNTAX_SLOTS - 1)) ? '0 : syntax_slot + 1'b1;
+      syntax_slot <= (syntax_slot == LAST_SLOT) ? '0 : syntax_slot + 1'b1;
     end else if (pcm_verdict) begin
       qp_pred <= qp_pcm;
     end
