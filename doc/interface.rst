@@ -54,7 +54,7 @@ pwdata                in    32                 APB write data
 pstrb                 in    4                  APB write strobes
 pprot                 in    3                  APB protection, ignored
 prdata                out   32                 APB read data
-pready                out   1                  APB ready, low during reset
+pready                out   1                  APB ready, low in reset (section 4)
 pslverr               out   1                  APB error response
 irq                   out   1                  interrupt, level, active high
 m_axi_awid            out   4                  write ID
@@ -101,9 +101,11 @@ m_axi_rready          out   1
 ----------------
 
 Every burst is of type INCR with the full bus width per beat, and no burst
-crosses a 64-byte address boundary, so none crosses a 4 KB boundary. The IDs in
-the following table identify the traffic. Responses of one ID must return in
-request order. Responses of different IDs may return in any order.
+crosses a 64-byte address boundary, so none crosses a 4 KB boundary. A burst
+therefore has at most 4 beats at 128 bits and at most 8 beats at 64 bits. The
+IDs in the following table identify the traffic. Responses of one ID must
+return in request order. Responses of different IDs may return in any order,
+and read data of different IDs may be interleaved beat by beat.
 
 ===== ========= ===========================================
 ID    Direction Traffic
@@ -116,13 +118,16 @@ ID    Direction Traffic
 1     write     bitstream ring
 ===== ========= ===========================================
 
-Up to 16 read bursts are outstanding at a time. The encoder keeps ``m_axi_rready``
-and ``m_axi_bready`` high outside reset, from the first cycle after reset ends, because space for every requested beat
-is reserved before the request is made. A write burst is issued only when all
-its data is held, so ``m_axi_wvalid`` is not withdrawn once raised. The write data
-of the bursts follow the order of their addresses. Bitstream bursts at the start
-and end of a frame can carry partial beats with byte strobes. All other writes
-write whole beats.
+Up to 16 read bursts are outstanding at a time, and up to eight write bursts
+of each write ID. The encoder keeps ``m_axi_rready`` and ``m_axi_bready`` high
+outside reset, from the first cycle after reset ends, because space for every
+requested beat is reserved before the request is made. A write burst is issued
+only when all its data is held, so ``m_axi_wvalid`` is not withdrawn once
+raised. The write data of the bursts follow the order of their addresses. The
+write address and write data channels do not wait for each other, so the data
+of a burst can be presented before its address is accepted. Bitstream bursts at
+the start and end of a frame can carry partial beats with byte strobes. All
+other writes write whole beats.
 
 Reads stay inside the pictures described in section 7. A source read never
 reaches past the last line of the source picture. Each row read of the source
@@ -134,19 +139,36 @@ reaches past the coded size of the reference picture.
 -------------------
 
 An SLVERR or DECERR response on any read beat or write response while a frame
-is active aborts that frame. Only the first error of a frame is captured, in
-ERR_ADDR and ERR_INFO. Its address is the start address of the failing burst.
-After the abort, no new macroblock enters the pipeline and the stages drop their
-work. Bursts already issued are completed: read data is accepted and discarded,
-and write bursts already issued are completed with their data. Write bursts not
-yet issued are dropped, except one whose address the manager had already
-queued, which is still issued and completed. When the AXI manager and every
-unit of the pipeline are idle, the frame ends with a status record that has
-AXI_ERROR and ABORTED set (section 6.3). The next frame is coded as an IDR
-picture.
+is active aborts that frame. OKAY and EXOKAY are both taken as success. Only
+the first error of a frame is captured, in ERR_ADDR and ERR_INFO, and its
+address is the start address of the failing burst. When a read and a write
+error arrive in the same cycle, the read error is captured. Later errors of
+the same frame are not captured. ERR_ADDR and ERR_INFO keep their values until
+the next captured error or reset.
 
-An error response that arrives while no frame is active cannot occur, because a
-frame ends only after its last response.
+The abort takes effect in the third cycle after the cycle in which the error
+response was accepted. From then on no new macroblock enters the pipeline and
+the stages drop their work. Bursts already issued are completed: read data is
+accepted and discarded, and write bursts already issued are completed with
+their data. Write bursts whose address the manager has already queued for
+issue, at most two, are still issued and completed. Every other write burst
+not yet issued is dropped. When the AXI manager and every unit of the pipeline
+are idle, the frame ends with a status record that has AXI_ERROR and ABORTED
+set (section 6.3), and IRQ_STATUS.FRAME_ERROR is set with FRAME_DONE. The next
+frame is coded as an IDR picture.
+
+The bitstream bursts of the aborted frame whose responses returned, error
+responses included, stay in the ring. They are the STAT_BYTES bytes from
+STAT_OFFSET of its record, RING_WRPTR includes them, and the next frame's
+bitstream starts right after them. They do not form a complete access unit, so
+software must drop them by moving RING_RDPTR past them. The reconstruction of
+an aborted frame is incomplete and must not be used as a reference. Rate
+control does not count an aborted frame (section 6.4).
+
+A response never arrives while no frame is active. A frame ends only after the
+responses of its writes, every read of a frame delivers data that its
+macroblocks use before the last one is coded, and after an abort the frame ends
+only when no read is outstanding either.
 
 4. Reset
 ========
@@ -155,18 +177,41 @@ Reset is synchronous. ``rst_n`` must be held low for at least 16 clock cycles
 (RESET_MIN_CYCLES). During this time every unit's clock gate is held open so
 that all state sees the reset.
 
-While ``rst_n`` is low, ``pready`` is low, no VALID output is asserted, and
-``m_axi_rready`` and ``m_axi_bready`` are low, so no port accepts a transfer.
-Because AXI requires both sides of an interface to be reset together, the
-subordinate must drop all transactions in flight when it sees the reset. On the
-first rising edge of ``clk`` with ``rst_n`` high, every register holds its reset
-value, the job and status queues are empty, no frame is active and ``irq`` is
-low. An APB access may start in the first cycle after reset ends and completes
-normally.
+While ``rst_n`` is low no port accepts a transfer. The output ports behave as
+given in the following table. Outputs marked as registered take their reset
+value at the first rising edge of ``clk`` with ``rst_n`` low. The others follow
+``rst_n`` without a clock edge.
+
+==================================== ======================== ==============================
+Output                               While ``rst_n`` is low   First cycle after reset
+==================================== ======================== ==============================
+``pready``                           0, follows ``rst_n``     0, then 1 from the next cycle
+``pslverr``                          0, follows ``rst_n``     0
+``prdata``                           0, follows ``rst_n``     0
+``irq``                              0, registered            0
+``m_axi_arvalid``, ``m_axi_awvalid`` 0, registered            0
+``m_axi_wvalid``                     0, registered            0
+``m_axi_rready``, ``m_axi_bready``   0, follows ``rst_n``     1
+other AXI outputs                    constant, or not valid   constant, or not valid
+==================================== ======================== ==============================
+
+An APB access whose access phase is in progress when ``rst_n`` falls is not
+completed, and a write in it has no effect. AXI bursts in flight are
+abandoned. Because AXI requires both sides of an interface to be reset
+together, the subordinate must drop all transactions in flight when it sees
+the reset, since the encoder accepts read data and write responses again from
+the first cycle after reset.
+
+In the first cycle with ``rst_n`` high every register holds its reset value,
+the job and status queues are empty, no frame is active and ``irq`` is low.
+That cycle can hold the setup phase of the first APB access, whose access
+phase then completes without a wait state.
 
 A reset during a frame drops the frame. No status record is queued for it, and
-the bitstream and reconstruction it left in memory are incomplete. The ring
-pointers return to zero, and the next frame is an IDR picture.
+the bitstream and reconstruction it left in memory are incomplete. Queued jobs
+and records are lost, RING_BASE, RING_SIZE and the ring pointers return to
+zero, so the ring must be set up again before the next JOB_PUSH, and the next
+frame is an IDR picture.
 
 5. Registers
 ============
@@ -175,23 +220,46 @@ pointers return to zero, and the next frame is an IDR picture.
 ----------------
 
 Registers are 32 bits wide at word-aligned byte addresses in a 4 KB space.
-Every access completes with one wait state or none (``pready`` is high in the
-access phase outside reset). An access ends with ``pslverr`` high, and has no
-effect, in each of the following cases:
+Every access completes without a wait state. ``pprot`` is ignored, and so is
+``pstrb`` on reads. An access ends with ``pslverr`` high, and has no effect, in
+each of the following cases:
 
 * the address is not word aligned or is not in the register table;
 * a write to a read-only register;
 * a write with ``pstrb`` other than 1111;
 * a read of STAT_INFO, STAT_OFFSET or STAT_BYTES while the status queue is
-  empty, or a write to STAT_POP while it is empty (such a read returns 0);
+  empty, or a write to STAT_POP while it is empty;
 * a write to JOB_PUSH while the job queue is full, or while the staged
   configuration breaks a rule of section 5.4;
-* a write to RING_BASE or RING_SIZE while the encoder is not idle, or with a
-  value that breaks a rule of section 8;
-* a write to RING_RDPTR with a value not below RING_SIZE.
+* a write to RING_BASE or RING_SIZE while the encoder is not idle
+  (STATUS.IDLE clear), or with a value that breaks a rule of section 8;
+* a write to RING_RDPTR with a value not below RING_SIZE, which includes every
+  such write while RING_SIZE is 0.
 
-A read of a write-only register returns 0 with ``pslverr`` low. Reserved bits
-read as 0 and are ignored on write.
+A read that ends with ``pslverr`` high returns 0. A read of a write-only
+register returns 0 with ``pslverr`` low. Reserved bits read as 0 and are
+ignored on write. A field is stored as written even when its value breaks a
+rule of section 5.4, and such a value is refused only at JOB_PUSH.
+
+A register write takes effect at the clock edge that ends its access phase,
+and its results are seen as given in the following table.
+
+============================== ===================================================
+Register                       Effect of an accepted write
+============================== ===================================================
+staged registers               none until JOB_PUSH copies them into a job, and
+                               that copy takes effect when the job's frame starts
+CTRL                           ENABLE is used from the next cycle
+IRQ_STATUS, IRQ_ENABLE         ``irq`` follows the new value from the next cycle
+JOB_PUSH                       the job is in the queue and JOB_LEVEL counts it
+                               from the next cycle, and FORCE_IDR is cleared
+STAT_POP                       the next record, if any, is shown from the next
+                               cycle
+RING_BASE, RING_SIZE           RING_RDPTR and RING_WRPTR read 0 from the next
+                               cycle
+RING_RDPTR                     the ring writer uses the new value from the
+                               second cycle after the access phase
+============================== ===================================================
 
 5.2 Register map
 ----------------
@@ -209,8 +277,9 @@ Offset Name               Access Reset        Fields
                                               [31:24] AXI_DATA_WIDTH
 0x00C  CTRL               RW     0x00000000   [0] ENABLE, jobs start only while set
 0x010  STATUS             RO     0x00001000   [0] FRAME_ACTIVE, [1] RING_STALLED,
-                                              [6:4] JOB_LEVEL, [10:8] STATUS_LEVEL,
-                                              [12] IDLE (no frame active, job queue empty)
+                                              [6:4] JOB_LEVEL (0 to 4), [10:8]
+                                              STATUS_LEVEL (0 to 4), [12] IDLE (no
+                                              frame active, job queue empty)
 0x014  IRQ_STATUS         W1C    0x00000000   [0] FRAME_DONE, [1] FRAME_ERROR, [2] RING_STALL
 0x018  IRQ_ENABLE         RW     0x00000000   same bits as IRQ_STATUS
 0x040  PIC_SIZE           RW     0x04380780   staged. [11:0] WIDTH, [27:16] HEIGHT (1920x1080)
@@ -229,8 +298,9 @@ Offset Name               Access Reset        Fields
 0x058  RC_CPB_SIZE        RW     0x00000000   staged. CPB size in bits
 0x05C  SKIP_THRESHOLD     RW     0x00800200   staged. [15:0] LUMA, [31:16] CHROMA (SAD)
 0x060  EXIT_THRESHOLD     RW     0x00000000   staged. [15:0] integer search early exit
-0x064  IPCM_LIMIT         RW     0x00000C80   staged. [15:0] macroblock bit limit (3200),
-                                              against the CAVLC length or the CABAC bound
+0x064  IPCM_LIMIT         RW     0x00000C80   staged. [15:0] macroblock bit limit (3200).
+                                              Under CABAC the limit that applies is
+                                              min(IPCM_LIMIT, 3200)
 0x080  SRC_LUMA           RW     0x00000000   staged. source luma plane address
 0x084  SRC_CHROMA         RW     0x00000000   staged. source chroma plane address
 0x088  SRC_STRIDE         RW     0x00000000   staged. [15:0] source stride in bytes
@@ -239,32 +309,50 @@ Offset Name               Access Reset        Fields
 0x094  REC_LUMA           RW     0x00000000   staged. reconstruction luma plane address
 0x098  REC_CHROMA         RW     0x00000000   staged. reconstruction chroma plane address
 0x09C  PIC_STRIDE         RW     0x00000000   staged. [15:0] reference and reconstruction stride
-0x0A0  JOB_FLAGS          RW     0x00000000   staged. [0] FORCE_IDR, cleared by JOB_PUSH
+0x0A0  JOB_FLAGS          RW     0x00000000   staged. [0] FORCE_IDR, cleared by an accepted
+                                              JOB_PUSH
 0x0A4  JOB_PUSH           WO     -            any value pushes the staged job
 0x0C0  RING_BASE          RW     0x00000000   bitstream ring base address
 0x0C4  RING_SIZE          RW     0x00000000   bitstream ring size in bytes
 0x0C8  RING_RDPTR         RW     0x00000000   software read offset into the ring
 0x0CC  RING_WRPTR         RO     0x00000000   hardware write offset into the ring
-0x100  STAT_INFO          RO     -            head status record. [0] VALID, [2:1] FRAME_TYPE
+0x100  STAT_INFO          RO     -            head status record. [0] VALID (1 on every
+                                              read that succeeds), [2:1] FRAME_TYPE
                                               (0 IDR, 1 I, 2 P), [7:4] FRAME_NUM, [13:8] QP,
                                               [16] AXI_ERROR, [17] RING_STALLED, [18] ABORTED
 0x104  STAT_OFFSET        RO     -            head record, bitstream start offset in the ring
 0x108  STAT_BYTES         RO     -            head record, bitstream byte count
 0x10C  STAT_POP           WO     -            any value removes the head record
-0x110  ERR_ADDR           RO     0x00000000   first failing burst address of the last error
+0x110  ERR_ADDR           RO     0x00000000   start address of the failing burst of the
+                                              last captured error (section 3.2)
 0x114  ERR_INFO           RO     0x00000000   [1:0] CHANNEL (1 read, 2 write), [5:4] RESP,
-                                              [11:8] ID
-0x118  FRAME_COUNT        RO     0x00000000   frames ended since reset, aborted ones included
+                                              [11:8] ID, of the same error
+0x118  FRAME_COUNT        RO     0x00000000   frames ended since reset, aborted ones
+                                              included, modulo 2^32
 ====== ================== ====== ============ ==================================================
 
 5.3 Interrupt
 -------------
 
 ``irq`` is high while any bit of IRQ_STATUS is set together with the same bit of
-IRQ_ENABLE. FRAME_DONE is set when a status record is queued, FRAME_ERROR when
-that record has AXI_ERROR set, and RING_STALL when the bitstream writer enters
-the ring-full stall. Writing 1 to a bit clears it. When an event sets a bit in
-the same cycle as a write clears it, the bit stays set.
+IRQ_ENABLE. It is driven from registers and rises in the cycle after the
+event, which is the cycle in which a new record is visible at STAT_INFO and
+FRAME_COUNT has increased. The causes are given in the following table.
+
+============ ===========================================================
+Bit          Set when
+============ ===========================================================
+FRAME_DONE   a status record is queued, for every frame, aborted or not
+FRAME_ERROR  that record has AXI_ERROR set, together with FRAME_DONE
+RING_STALL   the bitstream writer enters the ring-full stall (section 8)
+============ ===========================================================
+
+IRQ_STATUS bits are set whatever the value of IRQ_ENABLE, so enabling a bit
+whose event has already occurred raises ``irq`` at once. Writing 1 to a bit
+clears it, and writing 0 leaves it unchanged. When an event sets a bit in the
+same cycle as a write clears it, the bit stays set. IRQ_STATUS is not cleared
+by STAT_POP, so software clears FRAME_DONE before it reads the status queue to
+avoid missing a record queued in between.
 
 5.4 Job rules checked at push
 -----------------------------
@@ -275,7 +363,8 @@ values break any of the following rules:
 
 * WIDTH and HEIGHT are even, WIDTH is 16 to MAX_WIDTH and HEIGHT is 16 to 2048;
 * with AXI_DATA_WIDTH = 64, WIDTH is at most 1280 and HEIGHT at most 720;
-* every address register is a multiple of 64;
+* SRC_LUMA, SRC_CHROMA, REF_LUMA, REF_CHROMA, REC_LUMA and REC_CHROMA are
+  multiples of 64, the reference addresses also for an IDR picture;
 * SRC_STRIDE and PIC_STRIDE are multiples of 64, SRC_STRIDE is at least WIDTH,
   and PIC_STRIDE is at least WIDTH rounded up to 16;
 * QP_I, QP_P, QP_MIN and QP_MAX are at most 51 and QP_MIN is at most QP_MAX;
@@ -285,7 +374,10 @@ values break any of the following rules:
   FRAME_RATE, RC_BITRATE and RC_CPB_SIZE are not zero;
 * RING_SIZE is not zero.
 
-A refused push leaves the queue and the staged registers unchanged.
+A refused push leaves the queue and the staged registers unchanged. The rules
+are checked against the staged values left by the accesses before the push.
+The addresses are not checked for overlap or for the end of the address space
+(section 7).
 
 6. Jobs and Frames
 ==================
@@ -293,13 +385,21 @@ A refused push leaves the queue and the staged registers unchanged.
 6.1 Job queue
 -------------
 
-The job queue holds up to four jobs. A job leaves the queue when its frame
-starts. A frame starts when CTRL.ENABLE is set, no frame is active, and the
-status queue has room for the frame's record, counting the records already
-queued. Jobs therefore wait in the job queue while the status queue is full, and
-no record is ever lost. The configuration of a job takes effect at its frame
-start, so a register write never changes a frame in progress. Clearing ENABLE
-during a frame lets that frame finish and holds the next job.
+The job queue holds up to four jobs in push order. The frame sequencer takes
+up the head job when CTRL.ENABLE is set, no frame is active, the job queue is
+not empty and the status queue holds at most three records, so that the
+frame's record will have room. From that cycle STATUS.FRAME_ACTIVE is set. The
+job leaves the queue once rate control has given its frame QP, a few cycles
+later, and the frame starts in the next cycle. Jobs therefore wait in the job
+queue while the status queue is full, and no record is ever lost. A push to a
+full queue is refused (section 5.1), and an empty queue only leaves the
+sequencer waiting.
+
+The configuration of a job takes effect at its frame start, so a register
+write never changes a frame in progress. ENABLE is looked at only when the
+sequencer takes up a job. Clearing it during a frame, or after a job has been
+taken up, lets that frame run to its end and holds the next job. ENABLE has no
+other effect.
 
 6.2 Frame type and numbering
 ----------------------------
@@ -315,12 +415,46 @@ picture otherwise:
   IDR picture, that IDR picture included, so with IDR_PERIOD = N and no other
   cause the frames 0, N, 2N and so on are IDR pictures.
 
-frame_num is 0 for an IDR picture and increases by one, modulo 16, with every
-later frame. idr_pic_id is 0 for the first IDR picture after reset and
-increases by one, modulo 65536, with every later IDR picture. SPS and PPS are
-written before every IDR picture and before any picture whose ENTROPY_MODE or
-CHROMA_QP_OFFSET differs from the previous frame's. The frame QP follows
-section 6.4.
+Non-IDR I pictures are not produced, so FRAME_TYPE is never 1. frame_num is 0
+for an IDR picture and increases by one, modulo 16, with every later frame.
+idr_pic_id is 0 for the first IDR picture after reset and increases by one,
+modulo 65536, with every later IDR picture, aborted ones included. SPS and PPS
+are written before every IDR picture and before any picture whose
+ENTROPY_MODE or CHROMA_QP_OFFSET differs from the previous frame's. The frame
+QP follows section 6.4.
+
+6.3 Frame end and status queue
+------------------------------
+
+A frame ends when all its macroblocks have been coded and the responses of its
+last reconstruction and bitstream bursts have returned, or, after an abort, when
+the AXI manager and every unit of the pipeline are idle. Its status record is
+then queued, FRAME_COUNT increases, and the next frame may start. The next
+frame's reference reads therefore see every reconstruction write of the frame
+before.
+
+The status queue holds up to four records in frame order. It never overflows,
+because a frame is started only when its record will have room (section 6.1).
+STAT_INFO, STAT_OFFSET and STAT_BYTES show the oldest record, and STAT_POP
+removes it. While the queue is empty, reading these registers or writing
+STAT_POP ends with ``pslverr`` and has no effect (section 5.1). The record
+fields are given in the following table.
+
+============= ================================================================
+Field         Meaning
+============= ================================================================
+FRAME_TYPE    0 IDR, 2 P (1, a non-IDR I picture, is not produced)
+FRAME_NUM     frame_num of the slice header
+QP            frame QP (slice QP)
+AXI_ERROR     an AXI error response aborted the frame
+RING_STALLED  the bitstream writer stalled on a full ring during the frame
+ABORTED       the frame was aborted and its bitstream is incomplete. An AXI
+              error is the only cause, so ABORTED equals AXI_ERROR
+STAT_OFFSET   ring offset of the frame's first bitstream byte
+STAT_BYTES    bytes of the frame's bitstream bursts whose write responses
+              returned, which for a frame that was not aborted is its whole
+              bitstream, filler data included
+============= ================================================================
 
 6.4 Rate control
 ----------------
@@ -347,9 +481,12 @@ In CBR and VBR the QP of each macroblock stays within QP_MIN to QP_MAX, except
 where the frame bit limit lifts it to 51. The
 CPB model starts empty, with QP_P as the P frame QP, after reset and at the
 first frame whose RC_MODE, RC_BITRATE or RC_CPB_SIZE differs from the previous
-frame's. An aborted frame leaves the model as the frame before it left it,
-unless the abort comes after the frame's last slice byte, in which case the
-frame counts with its full size.
+frame's. An aborted frame is not counted. The model after it is the one it
+started with, whether or not its size had reached rate control, and filler
+granted to it is not counted either. A restart of the model at the start of
+the aborted frame stays in effect (encoder specification, section 9.4).
+Software drops the bytes of an aborted frame (section 3.2), so the CPB is
+modelled over the frames that were not aborted.
 
 The filler data NAL unit is written into the ring after the slice and counts
 in STAT_BYTES. STAT_INFO.QP holds the frame QP, which is the slice QP.
@@ -360,37 +497,11 @@ after each IDR picture (encoder specification, section 9.6).
 
 Near the frame bit limit of the encoder specification (section 9.5) rate
 control lifts the macroblock QP to 51 and then forces macroblocks. A forced
-macroblock of a P picture outside the refresh column is coded P_Skip. A forced
-macroblock of an IDR picture or of the refresh column is coded intra 16x16.
-The transform does not code it with zero levels and mb_qp_delta 0 yet, so a
-picture with such a macroblock can exceed the limit.
-
-6.3 Frame end and status queue
-------------------------------
-
-A frame ends when all its macroblocks have been coded and the responses of its
-last reconstruction and bitstream bursts have returned, or, after an abort, when
-the AXI manager and every unit of the pipeline are idle. Its status record is
-then queued, FRAME_COUNT increases, and the next frame may start. The next
-frame's reference reads therefore see every reconstruction write of the frame
-before.
-
-The status queue holds up to four records in frame order. STAT_INFO,
-STAT_OFFSET and STAT_BYTES show the oldest record, and STAT_POP removes it. The
-record fields are given in the following table.
-
-============= ================================================================
-Field         Meaning
-============= ================================================================
-FRAME_TYPE    0 IDR, 1 I (non-IDR), 2 P
-FRAME_NUM     frame_num of the slice header
-QP            frame QP (slice QP)
-AXI_ERROR     an AXI error response aborted the frame
-RING_STALLED  the bitstream writer stalled on a full ring during the frame
-ABORTED       the frame was aborted and its bitstream is incomplete
-STAT_OFFSET   ring offset of the frame's first bitstream byte
-STAT_BYTES    bitstream bytes of the frame written into the ring
-============= ================================================================
+macroblock of a P picture outside the refresh column is coded P_Skip at its
+exact skip vector, unless it lies left of the refresh column and that vector
+breaks the refresh limit. Every other forced macroblock is coded intra 16x16
+with every level 0 and mb_qp_delta 0, and never as I_PCM. A picture therefore
+never exceeds the frame bit limit, cabac_zero_words aside.
 
 7. Memory Formats
 =================
@@ -417,7 +528,9 @@ encoder.
 The bitstream is an Annex B byte stream. Every NAL unit starts with the
 four-byte start code 00 00 00 01.
 
-Buffers must not overlap each other or the ring.
+Buffers must not overlap each other or the ring, and none may pass the end of
+the 32-bit address space. The reference of a P picture must not be the
+reconstruction of an aborted frame.
 
 8. Bitstream Ring
 =================
@@ -425,44 +538,75 @@ Buffers must not overlap each other or the ring.
 The ring is RING_SIZE bytes at RING_BASE. RING_BASE and RING_SIZE must be
 multiples of 64, and RING_SIZE must be at least 256. They can be written only
 while the encoder is idle (STATUS.IDLE set), and a write to either resets
-RING_RDPTR and RING_WRPTR to 0.
+RING_RDPTR and RING_WRPTR to 0. The next frame's bitstream then starts at
+offset 0.
 
-RING_WRPTR is the offset of the next byte the encoder will write. It advances
-when the response of a bitstream burst returns, by the bytes of that burst, and
-wraps from RING_SIZE to 0. RING_RDPTR is written by software with the offset of
-the next byte it will read. The ring is empty when the two are equal. The
-encoder never writes a byte whose offset is RING_RDPTR or lies between
-RING_RDPTR and the end of the unread data, so it keeps at most RING_SIZE - 1
-unread bytes. Before a burst is issued, the free space is computed as
-(RING_RDPTR - offset - 1) modulo RING_SIZE, where offset is the burst's first
-byte. A burst that would not fit waits, and the bitstream writer stalls without
-losing bytes. The stall sets STATUS.RING_STALLED while it lasts, IRQ_STATUS.RING_STALL
-when it begins, and RING_STALLED in the frame's status record. Back-pressure
-stops the pipeline until software moves RING_RDPTR.
+RING_WRPTR is the offset of the byte after the last bitstream byte whose write
+response has returned. It advances when the response of a bitstream burst
+returns, by the bytes of that burst, and wraps from RING_SIZE to 0. Every byte
+before RING_WRPTR is in memory and final, so software may read up to it at any
+time, also during a frame. RING_RDPTR is written by software with the offset of
+the next byte it will read. Software moves it forward only, to an offset from
+its current value up to RING_WRPTR in ring order, and the ring is empty when
+the two are equal. The writer takes any accepted value as the first unread
+byte. The encoder never writes a byte whose offset is RING_RDPTR
+or lies between RING_RDPTR and the end of the unread data, so it keeps at most
+RING_SIZE - 1 unread bytes.
 
-Each frame's bitstream starts at the byte after the previous frame's last byte.
-Bursts never cross a 64-byte boundary, so a burst at a frame boundary carries a
-partial beat. A burst never runs past the end of the ring.
+Before a burst is handed to the AXI manager, the free space is computed as
+(RING_RDPTR - offset - 1) modulo RING_SIZE, where offset follows the last
+byte of the previous burst handed over, which is the first byte the new burst
+writes. It includes the bytes of bursts whose responses are still due, so the
+free space does not depend on RING_WRPTR. The writer uses RING_RDPTR as it was
+in the cycle before, so a write to it is seen from the second cycle after its
+access phase. A burst whose bytes exceed the free space waits, and the
+bitstream writer stalls without losing bytes. The stall sets
+STATUS.RING_STALLED while it lasts, IRQ_STATUS.RING_STALL when it begins, and
+RING_STALLED in the frame's status record. Back-pressure stops the pipeline
+until software moves RING_RDPTR. A burst that waits only because eight
+bitstream bursts are outstanding on AXI is not a ring stall.
+
+Each frame's bitstream starts at the byte after the previous frame's last byte,
+after an aborted frame at RING_WRPTR (section 3.2). Bursts never cross a
+64-byte boundary, and a beat at a frame boundary is written by each frame with
+the byte strobes of its own bytes. A burst never runs past the end of the ring,
+and the writer continues at RING_BASE.
 
 9. Concurrent Requests
 ======================
 
 Where two requests meet on one register or resource in the same cycle, the
-outcomes are as follows.
+outcomes are as follows. An APB access sees the queues, pointers and flags as
+they were at the start of its access phase, and its write takes effect at the
+edge that ends it, together with every hardware update of that cycle.
 
 * A write to a staged register in the cycle a job starts has no effect on that
   job, because jobs carry their own copy.
 * A write to JOB_PUSH in the cycle a job leaves a full queue is refused, because
-  the push sees the queue level at the start of the cycle.
-* A write to STAT_POP in the cycle a record is queued removes the head record and
-  keeps the new one.
+  the push sees the queue level at the start of the cycle. A push in the cycle
+  a job leaves a queue that is not full is accepted, and the level is
+  unchanged.
+* A write to STAT_POP in the cycle a record is queued removes the head record
+  and keeps the new one. When the queue was empty at the start of that cycle,
+  the pop is refused with ``pslverr`` and the new record stays. A read of
+  STAT_INFO, STAT_OFFSET or STAT_BYTES in that cycle shows the queue as it was
+  before, and ends with ``pslverr`` when it was empty.
 * A write of 1 to an IRQ_STATUS bit in the cycle its event occurs leaves the bit
-  set.
-* A write to RING_RDPTR while the writer is stalled takes effect on the next
-  cycle, and the writer resumes as soon as a burst fits.
+  set. Events of different bits in one cycle set both bits.
+* A write to IRQ_ENABLE in the cycle of an event sets the IRQ_STATUS bit, and
+  ``irq`` follows both from the next cycle.
+* A write to RING_RDPTR while the writer is stalled is seen by the writer from
+  the second cycle after the access phase, and the writer resumes in that
+  cycle when the waiting burst fits.
 * A write to RING_RDPTR in the cycle RING_WRPTR advances is applied, and the
-  free space is computed from both new values in the next cycle.
-* A write to CTRL in the cycle a job would start decides the start by the value
+  order is free, because the free space does not depend on RING_WRPTR.
+* A write to RING_BASE or RING_SIZE cannot meet a frame, because it is refused
+  unless the encoder is idle.
+* A write to CTRL in the cycle a job would be taken up decides by the value
   before the write.
-* An error response in the same cycle as the last response of a frame aborts
-  the frame.
+* An error response in the same cycle as the last response of a frame, or on
+  the last response itself, aborts the frame.
+* A read and a write error response in the same cycle abort the frame once,
+  and the read error is captured.
+* A reset during traffic ends every transfer as given in section 4, whatever
+  the state of the frame.

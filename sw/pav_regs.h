@@ -168,7 +168,7 @@
 #define PAV_JOB_FLAGS_FORCE_IDR_SHIFT    0u
 #define PAV_JOB_FLAGS_FORCE_IDR_MASK     0x00000001u
 
-/* STAT_INFO */
+/* STAT_INFO, VALID reads 1 on every read that succeeds */
 #define PAV_STAT_INFO_VALID_SHIFT        0u
 #define PAV_STAT_INFO_VALID_MASK         0x00000001u
 #define PAV_STAT_INFO_FRAME_TYPE_SHIFT   1u
@@ -184,7 +184,7 @@
 #define PAV_STAT_INFO_ABORTED_SHIFT      18u
 #define PAV_STAT_INFO_ABORTED_MASK       0x00040000u
 #define PAV_FRAME_TYPE_IDR               0u
-#define PAV_FRAME_TYPE_I                 1u
+#define PAV_FRAME_TYPE_I                 1u  /* not produced */
 #define PAV_FRAME_TYPE_P                 2u
 
 /* ERR_INFO */
@@ -196,6 +196,8 @@
 #define PAV_ERR_INFO_ID_MASK             0x00000F00u
 #define PAV_ERR_CHANNEL_READ             1u
 #define PAV_ERR_CHANNEL_WRITE            2u
+#define PAV_ERR_RESP_SLVERR              2u
+#define PAV_ERR_RESP_DECERR              3u
 
 /* -----------------------------------------------------------------------------
  * Limits
@@ -206,8 +208,17 @@
 #define PAV_ADDRESS_ALIGN                64u
 #define PAV_RING_MIN_SIZE                256u
 #define PAV_RESET_MIN_CYCLES             16u
+#define PAV_MIN_DIMENSION                16u
+#define PAV_MAX_HEIGHT                   2048u
+#define PAV_NARROW_MAX_WIDTH             1280u  /* AXI_DATA_WIDTH 64 */
+#define PAV_NARROW_MAX_HEIGHT            720u   /* AXI_DATA_WIDTH 64 */
 #define PAV_QP_MAX_VALUE                 51u
 #define PAV_MB_QP_BOUND_MAX              6u
+#define PAV_DEBLOCK_IDC_MAX              2u
+#define PAV_DBK_OFFSET_MIN               (-6)
+#define PAV_DBK_OFFSET_MAX               6
+#define PAV_CHROMA_QP_OFFSET_MIN         (-12)
+#define PAV_CHROMA_QP_OFFSET_MAX         12
 
 /* Field helpers */
 #define PAV_FIELD_GET(value, name) (((value) & name##_MASK) >> name##_SHIFT)
