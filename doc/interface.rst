@@ -336,8 +336,9 @@ Offset Name               Access Reset        Fields
 
 ``irq`` is high while any bit of IRQ_STATUS is set together with the same bit of
 IRQ_ENABLE. It is driven from registers and rises in the cycle after the
-event, which is the cycle in which a new record is visible at STAT_INFO and
-FRAME_COUNT has increased. The causes are given in the following table.
+event. For FRAME_DONE that is the cycle in which the new record is visible at
+STAT_INFO and FRAME_COUNT has increased. The causes are given in the following
+table.
 
 ============ ===========================================================
 Bit          Set when
@@ -545,21 +546,24 @@ RING_WRPTR is the offset of the byte after the last bitstream byte whose write
 response has returned. It advances when the response of a bitstream burst
 returns, by the bytes of that burst, and wraps from RING_SIZE to 0. Every byte
 before RING_WRPTR is in memory and final, so software may read up to it at any
-time, also during a frame. RING_RDPTR is written by software with the offset of
-the next byte it will read. Software moves it forward only, to an offset from
-its current value up to RING_WRPTR in ring order, and the ring is empty when
-the two are equal. The writer takes any accepted value as the first unread
-byte. The encoder never writes a byte whose offset is RING_RDPTR
-or lies between RING_RDPTR and the end of the unread data, so it keeps at most
-RING_SIZE - 1 unread bytes.
+time, also during a frame. Under CABAC the bytes of a macroblock under the
+exact I_PCM check stay on chip until its verdict (encoder specification,
+section 7.5), so no byte of a discarded coding reaches the ring.
+
+RING_RDPTR is written by software with the offset of the next byte it will
+read. Software moves it forward only, to an offset from its current value up
+to RING_WRPTR in ring order, and the ring is empty when the two are equal. The
+writer takes any accepted value as the first unread byte. The encoder never
+writes a byte whose offset is RING_RDPTR or lies between RING_RDPTR and the end
+of the unread data, so it keeps at most RING_SIZE - 1 unread bytes.
 
 Before a burst is handed to the AXI manager, the free space is computed as
-(RING_RDPTR - offset - 1) modulo RING_SIZE, where offset follows the last
-byte of the previous burst handed over, which is the first byte the new burst
-writes. It includes the bytes of bursts whose responses are still due, so the
-free space does not depend on RING_WRPTR. The writer uses RING_RDPTR as it was
-in the cycle before, so a write to it is seen from the second cycle after its
-access phase. A burst whose bytes exceed the free space waits, and the
+(RING_RDPTR - offset - 1) modulo RING_SIZE. The offset is that of the byte
+after the previous burst handed over, which is the first byte the new burst
+writes. Bursts whose responses are still due are thus counted as written, and
+the free space does not depend on RING_WRPTR. The writer uses RING_RDPTR as it
+was in the cycle before, so a write to it is seen from the second cycle after
+its access phase. A burst whose bytes exceed the free space waits, and the
 bitstream writer stalls without losing bytes. The stall sets
 STATUS.RING_STALLED while it lasts, IRQ_STATUS.RING_STALL when it begins, and
 RING_STALLED in the frame's status record. Back-pressure stops the pipeline
