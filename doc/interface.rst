@@ -389,12 +389,12 @@ The addresses are not checked for overlap or for the end of the address space
 The job queue holds up to four jobs in push order. The frame sequencer takes
 up the head job when CTRL.ENABLE is set, no frame is active, the job queue is
 not empty and the status queue holds at most three records, so that the
-frame's record will have room. From that cycle STATUS.FRAME_ACTIVE is set. The
-job leaves the queue once rate control has given its frame QP, a few cycles
-later, and the frame starts in the next cycle. Jobs therefore wait in the job
-queue while the status queue is full, and no record is ever lost. A push to a
-full queue is refused (section 5.1), and an empty queue only leaves the
-sequencer waiting.
+frame's record will have room. STATUS.FRAME_ACTIVE is set from the next
+cycle. The job leaves the queue once rate control has given its frame QP, a
+few cycles later, and the frame starts in the next cycle. Jobs therefore wait
+in the job queue while the status queue is full, and no record is ever lost. A
+push to a full queue is refused (section 5.1), and an empty queue only leaves
+the sequencer waiting.
 
 The configuration of a job takes effect at its frame start, so a register
 write never changes a frame in progress. ENABLE is looked at only when the
