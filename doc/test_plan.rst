@@ -949,9 +949,14 @@ rc_forced_vbr_quiet_176x144          12       2        5        86       12     
 rc_forced_cbr_cut_128x96             16       5        34       73       16       647
 ==================================== ======== ======== ======== ======== ======== ========
 
-The design step of ``make test-top-rc-long`` takes 5.5 to 6.5 million cycles
-per case. It took 14 min 20 s of wall time on a shared machine under load,
-and about 34 min under heavy load, and the model step takes about 1 min.
+The acceptance case takes 6.42 million cycles. On the build without
+coverage ``make test-top-rc-accept`` took 6 min 50 s of wall time on a shared
+machine, and 10 min 51 s at a load average of 20 on 8 cores, and the build
+itself 2 min 29 s to 4 min 34 s with the compiler cache. The design step of
+``make test-top-rc-long`` takes 5.5 to 6.7 million cycles per case. On the
+same build its five cases ran in two parallel runs of 32 min 7 s (two cases)
+and 38 min 51 s (three cases) beside other simulations. The model step of
+the groups ``rc_long``, ``rc`` and ``rc_accept`` together took 6 min 50 s.
 With its five forced-mode cases and before its two CABAC cases were added
 (511,154 and 505,502 cycles), ``make test-top-rc-group`` took 4 min 28 s of
 wall time on its own on the shared machine (3 min 48 s of CPU time), and
