@@ -952,8 +952,8 @@ rc_forced_cbr_cut_128x96             16       5        34       73       16     
 The acceptance case takes 6.42 million cycles. On the build without
 coverage ``make test-top-rc-accept`` took 8 min 26 s of wall time on a shared
 machine, about 1.5 min of which generated the sequences, and the design run
-alone took 10 min 51 s at a load average of 20 on 8 cores. The build
-itself 2 min 29 s to 4 min 34 s with the compiler cache. The design step of
+alone took 10 min 51 s at a load average of 20 on 8 cores. The build took
+2 min 29 s to 4 min 34 s with the compiler cache. The design step of
 ``make test-top-rc-long`` takes 5.5 to 6.7 million cycles per case. On the
 same build its five cases ran in two parallel runs of 32 min 7 s (two cases)
 and 38 min 51 s (three cases) beside other simulations. The model step of
