@@ -255,5 +255,7 @@ The findings are listed in the following table.
        check. On the model the worst window went from +64.16% to +55.82%
        (20 of 21 windows out before and after) at the detailed scene after
        the static one, and from +26.36% to +26.15% (10 and then 8 windows
-       out) at the cut between detailed scenes. The windows that hold the
-       cut picture and the static pictures before it stay out of the band.
+       out) at the cut between detailed scenes. The design's streams of
+       both cases are the same bytes, with the same figures and no CPB
+       error. The windows that hold the cut picture and the pictures before
+       it stay out of the band.

@@ -955,8 +955,8 @@ machine, about 1.5 min of which generated the sequences, and the design run
 alone took 10 min 51 s at a load average of 20 on 8 cores. The build took
 2 min 29 s to 4 min 34 s with the compiler cache. The design step of
 ``make test-top-rc-long`` takes 5.5 to 6.7 million cycles per case. On the
-same build its five cases ran in two parallel runs of 32 min 7 s (two cases)
-and 38 min 51 s (three cases) beside other simulations. The model step of
+same build its five cases ran in three parallel runs of 22 min 0 s, 19 min
+36 s (two cases each) and 13 min 37 s (one case) beside other simulations. The model step of
 the groups ``rc_long``, ``rc`` and ``rc_accept`` together took 6 min 50 s.
 With its five forced-mode cases and before its two CABAC cases were added
 (511,154 and 505,502 cycles), ``make test-top-rc-group`` took 4 min 28 s of
