@@ -293,16 +293,18 @@ module pav_wcache_port
   // verilator lint_off UNUSEDSIGNAL
   // Only the plane and the column count of the request are needed here
   function automatic map_t check(input clamped_t request, input location_t location,
-                                 input logic pass);
+                                 input logic pass, input logic [SLOTS-1:0] luma_slots,
+                                 input logic [SLOTS-1:0] chroma_slots,
+                                 input logic [SLOTS-1:0] released);
     // verilator lint_on UNUSEDSIGNAL
-    map_t                  result;
-    logic [SLOT_INDEX_W:0] slot;
+    map_t                    result;
+    logic [  SLOT_INDEX_W:0] slot;
     logic [       SLOTS-1:0] usable;
     logic [2**SLOT_BITS-1:0] filled;
     logic                    filled_ok;
     logic [      BANK_W-1:0] bank;
     // Slot numbers past the ring read as not filled
-    usable = (request.chroma ? chroma_filled : luma_filled) & ~release_mask;
+    usable = (request.chroma ? chroma_slots : luma_slots) & ~released;
     filled = (2 ** SLOT_BITS)'(usable);
 
     result = '0;
@@ -447,8 +449,10 @@ module pav_wcache_port
   // on their own as well, so the grant chain starts at registers of small
   // load and not behind the pick. The plane register is reset, so synthesis
   // does not merge it with the plane bit of the mapped request.
-  assign check_located = check(located, located_place, 1'b0);
-  assign check_first   = check(mapped, mapped_place, 1'b0);
+  assign check_located = check(located, located_place, 1'b0, luma_filled, chroma_filled,
+                               release_mask);
+  assign check_first   = check(mapped, mapped_place, 1'b0, luma_filled, chroma_filled,
+                               release_mask);
 
   always_ff @(posedge clk) begin
     if (taken_free && skid_valid) begin
@@ -485,7 +489,8 @@ module pav_wcache_port
 
   // Only the decimated port reads in two passes
   if (DEC) begin : g_second
-    assign check_second = check(mapped, mapped_place, 1'b1);
+    assign check_second = check(mapped, mapped_place, 1'b1, luma_filled, chroma_filled,
+                                 release_mask);
 
     always_ff @(posedge clk) begin
       map_second <= check_second;
