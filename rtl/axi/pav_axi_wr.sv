@@ -291,10 +291,12 @@ module pav_axi_wr
       .count    (w_count)
   );
 
+  // The last flag is held low while no beat is offered, so that it is known
+  // from reset although the W queue storage has none
   assign wvalid = !w_empty;
   assign wdata  = w_head.data;
   assign wstrb  = w_head.strb;
-  assign wlast  = w_head.last;
+  assign wlast  = wvalid && w_head.last;
 
   // ---------------------------------------------------------------------------
   // Write responses
