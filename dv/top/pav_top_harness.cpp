@@ -9,6 +9,9 @@
 #include "Vpav_top.h"
 #include "pav_top_regs.h"
 #include "verilated.h"
+#if VM_TRACE_SAIF
+#include "verilated_saif_c.h"
+#endif
 #if VM_COVERAGE
 #include "verilated_cov.h"
 
@@ -71,7 +74,17 @@ TopHarness::TopHarness(const HarnessOptions& options)
   for (const std::string& argument : options_.simulator_args) argv.push_back(argument.c_str());
   context_->commandArgs(static_cast<int>(argv.size()), argv.data());
   context_->fatalOnError(false);
+#if VM_TRACE_SAIF
+  if (!options_.saif_path.empty()) context_->traceEverOn(true);
+#endif
   top_ = std::make_unique<Vpav_top>(context_.get(), "TOP");
+#if VM_TRACE_SAIF
+  // Switching activity is written from cycle saif_from to the end of the test
+  if (!options_.saif_path.empty()) {
+    saif_ = std::make_unique<VerilatedSaifC>();
+    top_->trace(saif_.get(), 99);
+  }
+#endif
 
   rng_state_      = options_.seed * 0x9E3779B97F4A7C15ull + 1;
   watchdog_limit_ = options_.watchdog_cycles;
@@ -98,16 +111,17 @@ TopHarness::TopHarness(const HarnessOptions& options)
   top_->eval();
 }
 
-#if VM_COVERAGE
 // Each test has a context of its own, so each writes its own database
 TopHarness::~TopHarness() {
   top_->final();
+#if VM_TRACE_SAIF
+  if (saif_ && saif_->isOpen()) saif_->close();
+#endif
+#if VM_COVERAGE
   pav_coverage_claim(context_.get());
   context_->coveragep()->write();
-}
-#else
-TopHarness::~TopHarness() { top_->final(); }
 #endif
+}
 
 // The level after the last edge, not the sample taken before it
 bool TopHarness::irq() const { return top_->irq; }
@@ -261,8 +275,14 @@ void TopHarness::step(uint64_t cycles) {
       axi_errors_seen_ = mem_.error_count();
     }
 
+#if VM_TRACE_SAIF
+    if (saif_ && !saif_->isOpen() && cycle_ >= options_.saif_from) saif_->open(options_.saif_path.c_str());
+#endif
     top_->clk = 1;
     top_->eval();
+#if VM_TRACE_SAIF
+    if (saif_ && saif_->isOpen()) saif_->dump(context_->time());
+#endif
     context_->timeInc(kHalfPeriod);
 
     bool was_in_reset  = !rst_n_;
@@ -276,6 +296,9 @@ void TopHarness::step(uint64_t cycles) {
 
     top_->clk = 0;
     top_->eval();
+#if VM_TRACE_SAIF
+    if (saif_ && saif_->isOpen()) saif_->dump(context_->time());
+#endif
     context_->timeInc(kHalfPeriod);
     ++cycle_;
 

@@ -17,6 +17,7 @@
 #include "pav_axi_mem.h"
 
 class VerilatedContext;
+class VerilatedSaifC;
 class Vpav_top;
 
 namespace pav_top {
@@ -63,6 +64,8 @@ struct HarnessOptions {
   unsigned                 width           = 80;
   unsigned                 height          = 56;
   unsigned                 frames          = 4;
+  std::string              saif_path;
+  uint64_t                 saif_from       = 0;
   std::vector<std::string> simulator_args;
 };
 
@@ -134,6 +137,9 @@ class TopHarness {
   HarnessOptions                    options_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vpav_top>         top_;
+#if VM_TRACE_SAIF
+  std::unique_ptr<VerilatedSaifC> saif_;
+#endif
   pav::AxiMem                       mem_;
   pav::ApbDriver                    apb_;
 

@@ -21,7 +21,8 @@ void usage() {
       "usage: Vpav_top_tb [--test NAME[,NAME...]] [--group NAME] [--seed N] [--list]\n"
       "                   [--watchdog CYCLES] [--verbose] [--known-failures FILE]\n"
       "                   [+simulator options]\n"
-      "                   [--width W --height H --frames N]   (end_to_end picture)\n");
+      "                   [--width W --height H --frames N]   (end_to_end picture)\n"
+      "                   [--saif FILE [--saif-from CYCLE]]   (activity of a tracing build)\n");
 }
 
 std::vector<std::string> split(const std::string& text) {
@@ -60,6 +61,10 @@ int main(int argc, char** argv) {
       options.height = static_cast<unsigned>(std::strtoul(argv[++index], nullptr, 0));
     } else if (argument == "--frames" && has_next) {
       options.frames = static_cast<unsigned>(std::strtoul(argv[++index], nullptr, 0));
+    } else if (argument == "--saif" && has_next) {
+      options.saif_path = argv[++index];
+    } else if (argument == "--saif-from" && has_next) {
+      options.saif_from = std::strtoull(argv[++index], nullptr, 0);
     } else if (argument == "--known-failures" && has_next) {
       known_path = argv[++index];
     } else if (argument == "--list") {
