@@ -17,8 +17,9 @@ PNR_UNITS ?= ctrl axi dbk
 # 1 synthesizes each unit again before its layout, 0 takes the last netlist
 PNR_SYNTH ?= 1
 
-# Unit whose synthesized netlist is simulated from X
+# Unit whose synthesized netlist is simulated from X, and its folder
 PNR_SIM_UNIT ?= ctrl
+PNR_SIM_DIR  ?= $(PNR_BUILD)/sim
 
 PNR_THREADS := 2
 EQ_BUDGET   := 1800
@@ -37,8 +38,8 @@ pnr_results = $(call pnr_work,$(1))/results/ihp-sg13g2/$(1)/base
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_ALL_UNITS)) $(addprefix pnr-eq-,$(PNR_ALL_UNITS)) pnr-sim
 
-# Each unit is laid out and checked, then one netlist is simulated; the
-# target fails if any step did
+# Each unit is laid out and checked, then the unit netlist and the whole
+# design are simulated; the target fails if any step did
 pnr:
 	@mkdir -p $(PNR_BUILD)
 	@failed=; for unit in $(PNR_UNITS); do \
@@ -46,7 +47,10 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-eq-$$unit || failed="$$failed pnr-eq-$$unit"; \
 	done; \
 	$(MAKE) --no-print-directory pnr-sim || failed="$$failed pnr-sim"; \
-	cat $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/summary.txt) $(PNR_BUILD)/sim/summary.txt 2> /dev/null; \
+	$(MAKE) --no-print-directory netlist-reset || failed="$$failed netlist-reset"; \
+	$(MAKE) --no-print-directory netlist-top || failed="$$failed netlist-top"; \
+	cat $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/summary.txt) $(PNR_BUILD)/sim/summary.txt \
+	  $(NETLIST_BUILD)/reset/summary.txt $(NETLIST_BUILD)/top/summary.txt 2> /dev/null; \
 	if [ -n "$$failed" ]; then echo "FAIL pnr:$$failed"; exit 1; fi; \
 	echo "PASS pnr ($(words $(PNR_UNITS)) units)"
 
@@ -130,17 +134,17 @@ PNR_CELL_MODELS := $(SYN_KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v \
 pnr-sim:
 	@command -v $(POPPY) > /dev/null || { echo "FAIL pnr-sim: simulator missing"; exit 1; }
 	@[ -f $(SYN_BUILD)/$(PNR_SIM_UNIT)/pav_$(PNR_SIM_UNIT).v ] || { echo "FAIL pnr-sim: no netlist"; exit 1; }
-	@rm -rf $(PNR_BUILD)/sim
-	@mkdir -p $(PNR_BUILD)/sim
+	@rm -rf $(PNR_SIM_DIR)
+	@mkdir -p $(PNR_SIM_DIR)
 	python3 syn/netlist_reset_tb.py $(SYN_BUILD)/$(PNR_SIM_UNIT)/pav_$(PNR_SIM_UNIT).v pav_$(PNR_SIM_UNIT) \
-	  $(PNR_BUILD)/sim/pav_$(PNR_SIM_UNIT)_reset_tb.sv
+	  $(PNR_SIM_DIR)/pav_$(PNR_SIM_UNIT)_reset_tb.sv
 	timeout 900 $(POPPY) sim -nospecify --threads 1 --build-threads 1 --seed 1 \
 	  --top pav_$(PNR_SIM_UNIT)_reset_tb $(PNR_CELL_MODELS) $(filter-out $(RTL)/lib/pav_clk_gate.sv,$(CELL_SOURCES)) \
-	  $(SYN_BUILD)/$(PNR_SIM_UNIT)/pav_$(PNR_SIM_UNIT).v $(PNR_BUILD)/sim/pav_$(PNR_SIM_UNIT)_reset_tb.sv \
-	  > $(PNR_BUILD)/sim/run.log 2>&1; status=$$?; \
-	  grep "^X \|^outputs\|^unknown" $(PNR_BUILD)/sim/run.log; \
-	  { echo "$(PNR_SIM_UNIT) reset from X exit $$status"; grep "^unknown" $(PNR_BUILD)/sim/run.log; } \
-	    > $(PNR_BUILD)/sim/summary.txt; \
-	  if [ $$status -ne 0 ] || ! grep -q "^PASS reset from X" $(PNR_BUILD)/sim/run.log; then \
-	    tail -5 $(PNR_BUILD)/sim/run.log; echo "FAIL pnr-sim"; exit 1; fi
+	  $(SYN_BUILD)/$(PNR_SIM_UNIT)/pav_$(PNR_SIM_UNIT).v $(PNR_SIM_DIR)/pav_$(PNR_SIM_UNIT)_reset_tb.sv \
+	  > $(PNR_SIM_DIR)/run.log 2>&1; status=$$?; \
+	  grep "^X \|^outputs\|^unknown" $(PNR_SIM_DIR)/run.log; \
+	  { echo "$(PNR_SIM_UNIT) reset from X exit $$status"; grep "^unknown" $(PNR_SIM_DIR)/run.log; } \
+	    > $(PNR_SIM_DIR)/summary.txt; \
+	  if [ $$status -ne 0 ] || ! grep -q "^PASS reset from X" $(PNR_SIM_DIR)/run.log; then \
+	    tail -5 $(PNR_SIM_DIR)/run.log; echo "FAIL pnr-sim"; exit 1; fi
 	@echo "PASS pnr-sim ($(PNR_SIM_UNIT))"

@@ -256,6 +256,53 @@ synth-ec-cabac:
 	@sh tools/synth_table.sh $(SYN_BUILD) ec_cabac
 
 # -----------------------------------------------------------------------------
+# Whole-design netlist in simulation
+# -----------------------------------------------------------------------------
+
+NETLIST_BUILD := $(BUILD)/netlist
+NETLIST_TOP   := $(SYN_BUILD)/top/pav_top.v
+
+# Short encodes compared with the model: I and P pictures of 80x56 under
+# CAVLC, and of 128x96 with I_PCM macroblocks under CABAC
+NETLIST_TESTS ?= model_match,cabac_encode_ipcm_128x96
+NETLIST_CASES := $(CASES_OUT)/pcmpatch_128x96.nv12
+
+# The harness of make test-top without coverage, probes, checkers and the
+# trace monitor, which reach into the RTL hierarchy. The simulator's runtime
+# has no coverage file name, so the coverage file hook is left out as well.
+NETLIST_TB_FLAGS = $(filter-out --binary $(VFLAGS_COV),$(VFLAGS_TB)) --cc --exe --build --top-module pav_top \
+                   -CFLAGS -I$(CURDIR)/dv/common -CFLAGS -I$(CURDIR)/dv/top
+NETLIST_SOURCES  = $(PNR_CELL_MODELS) $(filter-out $(RTL)/lib/pav_clk_gate.sv,$(CELL_SOURCES)) $(NETLIST_TOP)
+
+.PHONY: netlist-top netlist-reset
+
+# The simulator's Verilator-style build takes the kit's cell models, UDPs
+# included. It has two states, and registers without a reset start from
+# drawn values.
+netlist-top: $(NETLIST_CASES)
+	@command -v $(POPPY) > /dev/null || { echo "FAIL netlist-top: simulator missing"; exit 1; }
+	@[ -f $(NETLIST_TOP) ] || { echo "FAIL netlist-top: no netlist, run make synth-top"; exit 1; }
+	@rm -rf $(NETLIST_BUILD)/top
+	@mkdir -p $(NETLIST_BUILD)/top
+	$(POPPY) verilate $(NETLIST_TB_FLAGS) -Mdir $(NETLIST_BUILD)/top/obj $(NETLIST_SOURCES) \
+	  $(TOP_TB_CPP) $(STREAM_CPP) $(TOP_MODEL) > $(NETLIST_BUILD)/top/build.log 2>&1 || \
+	  { tail -20 $(NETLIST_BUILD)/top/build.log; echo "FAIL netlist-top: build"; exit 1; }
+	timeout 7200 $(NETLIST_BUILD)/top/obj/Vpav_top --test $(NETLIST_TESTS) --seed 1 $(TOP_TB_RUN) \
+	  +verilator+seed+1 > $(NETLIST_BUILD)/top/run.log 2>&1; status=$$?; \
+	  grep "^  pass\|^  fail\|^  KNOWN\|^PASS\|^FAIL" $(NETLIST_BUILD)/top/run.log \
+	    | tee $(NETLIST_BUILD)/top/summary.txt; \
+	  if [ $$status -ne 0 ] || ! grep -q "^PASS top seed 1, [0-9]* tests, 0 known failures" \
+	    $(NETLIST_BUILD)/top/run.log; then tail -20 $(NETLIST_BUILD)/top/run.log; \
+	    echo "FAIL netlist-top"; exit 1; fi
+	@echo "PASS netlist-top ($(NETLIST_TESTS))"
+
+# The whole design from X in four states, as make pnr-sim runs a unit
+netlist-reset:
+	@$(MAKE) --no-print-directory pnr-sim PNR_SIM_UNIT=top PNR_SIM_DIR=$(NETLIST_BUILD)/reset || \
+	  { echo "FAIL netlist-reset"; exit 1; }
+	@echo "PASS netlist-reset"
+
+# -----------------------------------------------------------------------------
 # Layout, equivalence and netlist simulation
 # -----------------------------------------------------------------------------
 
