@@ -83,5 +83,8 @@ test: $(UNIT_TESTS)
 
 include tools/tools.mk
 
+# Switching activity and power of the synthesized design
+include syn/power.mk
+
 clean:
 	rm -rf $(BUILD)
