@@ -34,7 +34,12 @@ POWER_CASES        := $(addprefix $(CASES_OUT)/,rotate_640x360.nv12 smptebars_64
 power_run = POWER_NETLIST=$(SYN_BUILD)/top/pav_top.v POWER_TOP=pav_top POWER_SDC=$(SYN_SDC) \
             POWER_ACTIVITY=$(1) POWER_REPORT=$(2) POWER_LIBS="$(POWER_LIBS)" $(STA) -no_splash -exit syn/power.tcl
 
-.PHONY: power power-default $(addprefix power-,$(POWER_SCENES))
+# Routed units: the layout folder of make pnr-UNIT, or another tree's
+POWER_LAYOUTS ?= $(PNR_BUILD)
+power_routed  = $(POWER_LAYOUTS)/$(1)/results/ihp-sg13g2/$(1)/base/6_final
+POWER_ROUTED  = $(foreach unit,$(SYN_UNITS),$(if $(wildcard $(call power_routed,$(unit)).spef),$(unit)))
+
+.PHONY: power power-default power-routed $(addprefix power-,$(POWER_SCENES))
 
 $(POWER_BIN): $(STREAM_BIN_SOURCES) | $(TOP_TB_BUILD)
 	$(VERILATOR) $(POWER_TB_FLAGS) -Mdir $(POWER_SIM) $(TOP_TB_RTL) $(STREAM_SV) $(TOP_TB_CPP) \
@@ -56,8 +61,9 @@ $(addprefix power-,$(POWER_SCENES)): power-%: $(POWER_BUILD)/%_rtl.saif
 	@command -v $(STA) > /dev/null || { echo "FAIL power-$*: no timing and power tool"; exit 1; }
 	python3 syn/saif_registers.py $(SYN_BUILD)/top/pav_top.v pav_top $< TOP/pav_top \
 	  $(POWER_BUILD)/$*.saif | tee $(POWER_BUILD)/$*_placed.txt
-	$(call power_run,$(POWER_BUILD)/$*.saif,$(POWER_BUILD)/$*.txt) > $(POWER_BUILD)/$*_sta.log 2>&1 || \
+	$(call power_run,$(POWER_BUILD)/$*.saif,$(POWER_BUILD)/$*_instances.txt) > $(POWER_BUILD)/$*_sta.log 2>&1 || \
 	  { tail -20 $(POWER_BUILD)/$*_sta.log; echo "FAIL power-$*: power analysis"; exit 1; }
+	python3 syn/power_units.py $(SYN_BUILD)/top/pav_top.v $(POWER_BUILD)/$*_instances.txt pav_top $(POWER_BUILD)/$*.txt
 	@grep -q "^design" $(POWER_BUILD)/$*.txt || { echo "FAIL power-$*: no total"; exit 1; }
 	@cat $(POWER_BUILD)/$*.txt
 
@@ -65,10 +71,32 @@ $(addprefix power-,$(POWER_SCENES)): power-%: $(POWER_BUILD)/%_rtl.saif
 power-default:
 	@[ -f $(SYN_BUILD)/top/pav_top.v ] || { echo "FAIL power-default: no netlist, run make synth-top"; exit 1; }
 	@mkdir -p $(POWER_BUILD)
-	$(call power_run,default,$(POWER_BUILD)/default.txt) > $(POWER_BUILD)/default_sta.log 2>&1 || \
+	$(call power_run,default,$(POWER_BUILD)/default_instances.txt) > $(POWER_BUILD)/default_sta.log 2>&1 || \
 	  { tail -20 $(POWER_BUILD)/default_sta.log; echo "FAIL power-default: power analysis"; exit 1; }
+	python3 syn/power_units.py $(SYN_BUILD)/top/pav_top.v $(POWER_BUILD)/default_instances.txt pav_top \
+	  $(POWER_BUILD)/default.txt
 	@grep -q "^design" $(POWER_BUILD)/default.txt || { echo "FAIL power-default: no total"; exit 1; }
 	@cat $(POWER_BUILD)/default.txt
+
+# Each routed unit with its parasitics and clock tree, under the activity of
+# its own scope in each scene. Its ports meet interfaces, which the SAIF file
+# holds apart, so the inputs keep the default activity.
+power-routed: $(addprefix $(POWER_BUILD)/,$(addsuffix _rtl.saif,$(POWER_SCENES)))
+	@[ -n "$(POWER_ROUTED)" ] || { echo "FAIL power-routed: no routed unit in $(POWER_LAYOUTS)"; exit 1; }
+	@for unit in $(POWER_ROUTED); do for scene in $(POWER_SCENES); do \
+	  layout=$(POWER_LAYOUTS)/$$unit/results/ihp-sg13g2/$$unit/base/6_final; \
+	  python3 syn/saif_registers.py $$layout.v pav_$$unit $(POWER_BUILD)/$${scene}_rtl.saif TOP/pav_top/u_$$unit \
+	    $(POWER_BUILD)/routed_$${unit}_$$scene.saif || exit 1; \
+	  POWER_NETLIST=$$layout.v POWER_TOP=pav_$$unit POWER_SDC=$(SYN_SDC) POWER_SPEF=$$layout.spef \
+	    POWER_ACTIVITY=$(POWER_BUILD)/routed_$${unit}_$$scene.saif \
+	    POWER_REPORT=$(POWER_BUILD)/routed_$${unit}_$${scene}_instances.txt \
+	    POWER_LIBS="$(POWER_LIBS)" $(STA) -no_splash -exit syn/power.tcl \
+	    > $(POWER_BUILD)/routed_$${unit}_$${scene}_sta.log 2>&1 || { echo "FAIL power-routed: $$unit $$scene"; exit 1; }; \
+	  python3 syn/power_units.py $$layout.v $(POWER_BUILD)/routed_$${unit}_$${scene}_instances.txt pav_$$unit \
+	    $(POWER_BUILD)/routed_$${unit}_$$scene.txt > /dev/null || exit 1; \
+	  grep "^pav_$$unit " $(POWER_BUILD)/routed_$${unit}_$$scene.txt | sed "s/^/$$scene /" \
+	    || { echo "FAIL power-routed: no total of $$unit"; exit 1; }; \
+	done; done
 
 power: $(addprefix power-,$(POWER_SCENES)) power-default
 	@echo "PASS power ($(POWER_SCENES) and default activity)"
