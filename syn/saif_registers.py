@@ -5,10 +5,11 @@
 # -----------------------------------------------------------------------------
 """Write a SAIF file for a flat netlist from the SAIF of an RTL simulation.
 
-The netlist keeps the name of each register bit on the net at its flip-flop
-output, so the toggles of that bit in the RTL run are given to the output pin
-of the flip-flop. Top ports keep their names. Every other net is left to the
-power tool, which propagates activity from these pins and ports.
+The netlist names each flip-flop after its register bit, so the toggles of
+that bit in the RTL run are given to the output pin of the flip-flop. Each
+clock gate cell gets the activity of the gated clock of its wrapper, and the
+top ports keep their names. Every other net is left to the power tool, which
+propagates activity from these pins and ports.
 """
 
 import argparse
@@ -19,11 +20,9 @@ CLOCK_GATE_CELL = re.compile(r"^sg13g2_lgcp_")
 REGISTER_CELL = re.compile(r"^sg13g2_(dfrbp|dfrbpq|sdfbbp|sdfrbp|sdfrbpq|dllr|dllrq|dlhr|dlhrq|dlhq)_")
 INSTANCE = re.compile(r"^\s*(sg13g2_\w+)\s+(\\\S+|\w+)\s*\(", re.MULTILINE)
 OUTPUT_PIN = re.compile(r"\.(Q|Q_N)\(\s*(\\\S+\s*(?:\[\d+\])?|[\w\[\]]+)\s*\)")
-
-
 NET_LINE = re.compile(r"^\((\S+) \(T0 (\d+)\) \(T1 (\d+)\).*\(TC (\d+)\)\)$")
 INSTANCE_LINE = re.compile(r"^\(INSTANCE (\S+)$")
-HEADER_LINE = re.compile(r"^\((DURATION|TIMESCALE) ([^)]*)\)$")
+HEADER_LINE = re.compile(r"^\((DURATION) ([^)]*)\)$")
 
 
 def unescape(name):
