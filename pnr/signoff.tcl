@@ -34,6 +34,37 @@ puts $signoff_file "signal_nets   $signal_nets"
 puts $signoff_file "unrouted_nets $unrouted_nets"
 
 # -----------------------------------------------------------------------------
+# Cells and area
+# -----------------------------------------------------------------------------
+
+# Fill and antenna cells are left out of the cell count and the cell area
+set block      [ord::get_db_block]
+set dbu        [$block getDbUnitsPerMicron]
+set cells      0
+set macros     0
+set cell_area  0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area   [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } elseif {[$master getType] eq "CORE"} {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set die      [$block getDieArea]
+set die_area [expr {double([$die dx]) * [$die dy] / ($dbu * $dbu) / 1.0e6}]
+
+puts $signoff_file "cells         $cells"
+puts $signoff_file "macros        $macros"
+puts $signoff_file [format "cell_area     %.0f" $cell_area]
+puts $signoff_file [format "macro_area    %.0f" $macro_area]
+puts $signoff_file [format "die_area      %.3f" $die_area]
+
+# -----------------------------------------------------------------------------
 # Timing
 # -----------------------------------------------------------------------------
 
