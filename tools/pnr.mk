@@ -11,8 +11,10 @@ FLOW_MAKE ?= make
 PNR_BUILD  := $(BUILD)/pnr
 PNR_CONFIG := pnr/config.mk
 
-# Units laid out by make pnr, small and settled ones first
-PNR_UNITS ?= ctrl axi dbk
+# Units laid out by make pnr, and how many run side by side. Each layout takes
+# PNR_THREADS threads.
+PNR_UNITS ?= $(SYN_UNITS)
+PNR_JOBS  ?= 3
 
 # 1 synthesizes each unit again before its layout, 0 takes the last netlist
 PNR_SYNTH ?= 1
@@ -20,8 +22,8 @@ PNR_SYNTH ?= 1
 # Unit whose synthesized netlist is simulated from X
 PNR_SIM_UNIT ?= ctrl
 
-PNR_THREADS := 2
-EQ_BUDGET   := 1800
+PNR_THREADS ?= 2
+EQ_BUDGET   ?= 1800
 
 # Registers without a reset (storage and pipeline registers that are loaded
 # before they are read) power up alike in both designs, as picked after the
@@ -32,23 +34,39 @@ EQ_UNSET_REGISTERS ?= chosen_after_reset
 # Every unit with a file list can be laid out alone (make pnr-UNIT)
 PNR_ALL_UNITS = $(SYN_UNITS)
 
+# Reduced builds of units that do not finish at full size, as NAME=VALUE
+# words in place of the synthesis parameters (PNR_UNIT_PARAMS)
+pnr_params = $(if $(PNR_$(1)_PARAMS),$(PNR_$(1)_PARAMS),$(SYN_$(1)_PARAMS))
+
 pnr_work    = $(abspath $(PNR_BUILD)/$(1))
 pnr_results = $(call pnr_work,$(1))/results/ihp-sg13g2/$(1)/base
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_ALL_UNITS)) $(addprefix pnr-eq-,$(PNR_ALL_UNITS)) pnr-sim
+.PHONY: pnr $(addprefix pnr-,$(PNR_ALL_UNITS)) $(addprefix pnr-eq-,$(PNR_ALL_UNITS)) \
+        $(addprefix pnr-unit-,$(PNR_ALL_UNITS)) pnr-sim
 
-# Each unit is laid out and checked, then one netlist is simulated; the
-# target fails if any step did
+# The units run side by side, each laid out and then checked, and one netlist
+# is simulated after them. The target fails if any step did.
 pnr:
-	@mkdir -p $(PNR_BUILD)
-	@failed=; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed pnr-$$unit"; \
-	  $(MAKE) --no-print-directory pnr-eq-$$unit || failed="$$failed pnr-eq-$$unit"; \
-	done; \
-	$(MAKE) --no-print-directory pnr-sim || failed="$$failed pnr-sim"; \
+	@mkdir -p $(PNR_BUILD)/sim
+	@rm -f $(addprefix $(PNR_BUILD)/,$(addsuffix /failed.txt,$(PNR_UNITS) sim))
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)); \
+	$(MAKE) --no-print-directory pnr-sim || echo "pnr-sim" > $(PNR_BUILD)/sim/failed.txt; \
 	cat $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/summary.txt) $(PNR_BUILD)/sim/summary.txt 2> /dev/null; \
-	if [ -n "$$failed" ]; then echo "FAIL pnr:$$failed"; exit 1; fi; \
+	failed=$$(cat $(foreach unit,$(PNR_UNITS) sim,$(PNR_BUILD)/$(unit)/failed.txt) 2> /dev/null | tr "\n" " "); \
+	if [ -n "$$failed" ]; then echo "FAIL pnr: $$failed"; exit 1; fi; \
 	echo "PASS pnr ($(words $(PNR_UNITS)) units)"
+
+# Layout and equivalence of one unit. The equivalence check runs even after a
+# failed layout, as long as a routed netlist was written.
+$(addprefix pnr-unit-,$(PNR_ALL_UNITS)): pnr-unit-%:
+	@mkdir -p $(PNR_BUILD)
+	@rm -f $(PNR_BUILD)/$*/failed.txt
+	@failed=; \
+	$(MAKE) --no-print-directory pnr-$* > $(PNR_BUILD)/$*.log 2>&1 || failed="pnr-$*"; \
+	mkdir -p $(PNR_BUILD)/$*; \
+	$(MAKE) --no-print-directory pnr-eq-$* >> $(PNR_BUILD)/$*.log 2>&1 || failed="$$failed pnr-eq-$*"; \
+	grep "^PASS\|^FAIL" $(PNR_BUILD)/$*.log; \
+	if [ -n "$$failed" ]; then echo "$$failed" > $(PNR_BUILD)/$*/failed.txt; exit 1; fi
 
 # -----------------------------------------------------------------------------
 # Layout
@@ -60,17 +78,22 @@ pnr:
 $(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
 	@command -v $(LAYPNR) > /dev/null || { echo "FAIL pnr-$*: router missing"; exit 1; }
 	@[ -f $(FLOW_HOME)/Makefile ] || { echo "FAIL pnr-$*: no flow in $(FLOW_HOME)"; exit 1; }
-	@if [ "$(PNR_SYNTH)" = 1 ]; then $(MAKE) --no-print-directory synth-$* SYN_STAGES=1 SYN_THREADS=$(PNR_THREADS) || exit 1; fi
+	@if [ "$(PNR_SYNTH)" = 1 ]; then $(MAKE) --no-print-directory synth-$* SYN_STAGES=1 SYN_THREADS=$(PNR_THREADS) \
+	  SYN_$*_PARAMS="$(call pnr_params,$*)" || exit 1; fi
 	@[ -f $(SYN_BUILD)/$*/pav_$*.v ] || { echo "FAIL pnr-$*: no netlist"; exit 1; }
 	@rm -rf $(PNR_BUILD)/$*
 	@mkdir -p $(PNR_BUILD)/$*
+	@{ echo "commit $$(git rev-parse --short HEAD)"; \
+	   echo "changed $$(git status --porcelain -- rtl syn pnr tools | wc -l)"; \
+	   echo "parameters $(call pnr_params,$*)"; } > $(PNR_BUILD)/$*/source.txt
 	MAKEFLAGS= MAKELEVEL= $(FLOW_MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
 	  WORK_HOME=$(call pnr_work,$*) OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) \
 	  PNR_UNIT=$* PNR_NETLIST=$(abspath $(SYN_BUILD)/$*/pav_$*.v) \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -20 $(PNR_BUILD)/$*/flow.log; echo "FAIL pnr-$*: flow"; exit 1; }
 	@sh tools/pnr_check.sh $(call pnr_work,$*) $* | tee $(PNR_BUILD)/$*/check.txt; \
+	  { grep -v "^PASS\|^FAIL" $(PNR_BUILD)/$*/check.txt; tr "\n" " " < $(PNR_BUILD)/$*/source.txt; echo; } \
+	  > $(PNR_BUILD)/$*/summary.txt; \
 	  grep -q "^PASS" $(PNR_BUILD)/$*/check.txt
-	@grep -v "^PASS\|^FAIL" $(PNR_BUILD)/$*/check.txt > $(PNR_BUILD)/$*/summary.txt
 
 # -----------------------------------------------------------------------------
 # Equivalence of the routed netlist
@@ -87,7 +110,7 @@ $(addprefix pnr-eq-,$(PNR_ALL_UNITS)): pnr-eq-%:
 	@rm -rf $(PNR_BUILD)/$*/eq
 	@mkdir -p $(PNR_BUILD)/$*/eq/in
 	$(GATESYN) ref --top pav_$* $(addprefix --lib ,$(SYN_LIBS)) -D PAV_ICG_CELL \
-	  $(addprefix -G ,$(SYN_$*_PARAMS)) -o $(PNR_BUILD)/$*/eq/in/ref.v \
+	  $(addprefix -G ,$(call pnr_params,$*)) -o $(PNR_BUILD)/$*/eq/in/ref.v \
 	  --findings $(PNR_BUILD)/$*/eq/findings.txt $(call syn_sources,$*) \
 	  > $(PNR_BUILD)/$*/eq/ref.log 2>&1 || { tail -20 $(PNR_BUILD)/$*/eq/ref.log; echo "FAIL pnr-eq-$*: reference"; exit 1; }
 	@cp $(call pnr_results,$*)/6_final.v $(PNR_BUILD)/$*/eq/in/net.v

@@ -24,8 +24,8 @@ awk -v unit="$unit" -v drc="$drc" '
   { value[$1] = $2 }
   END {
     status = 0
-    split("signal_nets unrouted_nets setup_slack_slow hold_slack_slow setup_slack_fast hold_slack_fast port_delays", names, " ")
-    for (index_name = 1; index_name <= 7; index_name++) {
+    count = split("cells macros cell_area die_area signal_nets unrouted_nets setup_slack_slow hold_slack_slow setup_slack_fast hold_slack_fast port_delays", names, " ")
+    for (index_name = 1; index_name <= count; index_name++) {
       if (!(names[index_name] in value)) {
         print "FAIL pnr-" unit ": no " names[index_name] " figure"
         status = 1
@@ -44,8 +44,9 @@ awk -v unit="$unit" -v drc="$drc" '
       }
     }
 
-    printf "%s nets %d unrouted %d drc %d setup slow %.3f fast %.3f hold slow %.3f fast %.3f\n",
-           unit, value["signal_nets"], value["unrouted_nets"], drc,
+    printf "%s cells %d macros %d area %.0f die %.3f nets %d unrouted %d drc %d setup slow %.3f fast %.3f hold slow %.3f fast %.3f\n",
+           unit, value["cells"], value["macros"], value["cell_area"], value["die_area"],
+           value["signal_nets"], value["unrouted_nets"], drc,
            value["setup_slack_slow"], value["setup_slack_fast"],
            value["hold_slack_slow"], value["hold_slack_fast"]
     if (status) exit 1
