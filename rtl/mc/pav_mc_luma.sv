@@ -28,6 +28,13 @@ module pav_mc_luma
   localparam int ROW_ABOVE = LUMA_MARGIN;  // window row of the output line
   localparam int ROW_BELOW = LUMA_MARGIN + 1;
 
+  // Sum bits below the rounding bit, which no result reads
+  localparam int TAP_LOW_W = 4;
+  localparam int CENTRE_LOW_W = 9;
+
+  typedef logic signed [TAP_W-TAP_LOW_W-1:0] tap_high_t;
+  typedef logic signed [CENTRE_W-CENTRE_LOW_W-1:0] centre_high_t;
+
   // ---------------------------------------------------------------------------
   // Arithmetic
   // ---------------------------------------------------------------------------
@@ -60,13 +67,15 @@ module pav_mc_luma
     return pixel_t'(value);
   endfunction
 
-  // Half samples b and h: (x + 16) >> 5, centre j: (x + 512) >> 10
-  function automatic pixel_t round_tap(input tap_t value);
-    return clip_pixel((centre_t'(value) + centre_t'(16)) >>> 5);
+  // Half samples b and h: (x + 16) >> 5, centre j: (x + 512) >> 10. The
+  // registers hold x >> 4 and x >> 9 only, and (high + 1) >> 1 gives the same
+  // result, because the dropped bits never carry into the rounding bit.
+  function automatic pixel_t round_tap(input tap_high_t high);
+    return clip_pixel((centre_t'(high) + centre_t'(1)) >>> 1);
   endfunction
 
-  function automatic pixel_t round_centre(input centre_t value);
-    return clip_pixel((value + centre_t'(512)) >>> 10);
+  function automatic pixel_t round_centre(input centre_high_t high);
+    return clip_pixel((centre_t'(high) + centre_t'(1)) >>> 1);
   endfunction
 
   function automatic pixel_t average(input pixel_t first, input pixel_t second);
@@ -131,12 +140,12 @@ module pav_mc_luma
   // Vertical six-tap sums
   // ---------------------------------------------------------------------------
 
-  logic    s_valid;
-  phase_t  s_phase    [HALVES];
-  tap_t    s_vertical [HALVES] [LUMA_FULL_COLS];
-  centre_t s_centre   [HALVES] [     HALF_COLS];
-  tap_t    s_tap_rows [HALVES] [             2] [     HALF_COLS];
-  pixel_t  s_full_rows[HALVES] [             2] [LUMA_FULL_COLS];
+  logic         s_valid;
+  phase_t       s_phase    [HALVES];
+  tap_high_t    s_vertical [HALVES] [LUMA_FULL_COLS];
+  centre_high_t s_centre   [HALVES] [     HALF_COLS];
+  tap_high_t    s_tap_rows [HALVES] [             2] [     HALF_COLS];
+  pixel_t       s_full_rows[HALVES] [             2] [LUMA_FULL_COLS];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -156,7 +165,7 @@ module pav_mc_luma
         outer  = pair_t'(w_full[half][0][col]) + pair_t'(w_full[half][5][col]);
         middle = pair_t'(w_full[half][1][col]) + pair_t'(w_full[half][4][col]);
         inner  = pair_t'(w_full[half][2][col]) + pair_t'(w_full[half][3][col]);
-        s_vertical[half][col] <= tap_sum(outer, middle, inner);
+        s_vertical[half][col] <= tap_high_t'(tap_sum(outer, middle, inner) >>> TAP_LOW_W);
       end
       for (int col = 0; col < HALF_COLS; col++) begin
         tap_pair_t outer;
@@ -165,10 +174,10 @@ module pav_mc_luma
         outer  = tap_pair_t'(w_tap[half][0][col]) + tap_pair_t'(w_tap[half][5][col]);
         middle = tap_pair_t'(w_tap[half][1][col]) + tap_pair_t'(w_tap[half][4][col]);
         inner  = tap_pair_t'(w_tap[half][2][col]) + tap_pair_t'(w_tap[half][3][col]);
-        s_centre[half][col] <= centre_sum(outer, middle, inner);
+        s_centre[half][col] <= centre_high_t'(centre_sum(outer, middle, inner) >>> CENTRE_LOW_W);
+        s_tap_rows[half][0][col] <= tap_high_t'(w_tap[half][ROW_ABOVE][col] >>> TAP_LOW_W);
+        s_tap_rows[half][1][col] <= tap_high_t'(w_tap[half][ROW_BELOW][col] >>> TAP_LOW_W);
       end
-      s_tap_rows[half][0]  <= w_tap[half][ROW_ABOVE];
-      s_tap_rows[half][1]  <= w_tap[half][ROW_BELOW];
       s_full_rows[half][0] <= w_full[half][ROW_ABOVE];
       s_full_rows[half][1] <= w_full[half][ROW_BELOW];
     end
