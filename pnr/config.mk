@@ -41,6 +41,10 @@ export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macros.tcl
 # the top and bottom edges to keep their nets out of the gaps between macros
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 
+# The parts of the top and bottom edges that face a macro column are excluded
+# as well, once the macros are placed
+export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)/pins.tcl
+
 # -----------------------------------------------------------------------------
 # Corners and timing
 # -----------------------------------------------------------------------------

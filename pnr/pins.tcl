@@ -1,0 +1,46 @@
+# -----------------------------------------------------------------------------
+# pins.tcl
+# Port edges kept clear of the macro columns
+# -----------------------------------------------------------------------------
+
+# Ports under or over a macro column had to run along the narrow strip between
+# the macro and the die edge, which the global router could not fit on the
+# window cache and the transform. The parts of the top and bottom edges that
+# face a macro, widened by the macro halo, are left without ports.
+
+set block [ord::get_db_block]
+set dbu   [$block getDbUnitsPerMicron]
+set die   [$block getDieArea]
+
+# Macro halo of config.mk, which the flow clears before this step
+set halo 20.0
+
+set excluded {}
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  set box   [$inst getBBox]
+  set left  [expr {max(double([$box xMin]) / $dbu - $halo, double([$die xMin]) / $dbu)}]
+  set right [expr {min(double([$box xMax]) / $dbu + $halo, double([$die xMax]) / $dbu)}]
+  lappend excluded [list $left $right]
+}
+
+# Overlapping ranges are merged, so that each edge part is excluded once
+set merged {}
+foreach range [lsort -real -index 0 $excluded] {
+  lassign $range left right
+  if {[llength $merged] > 0 && $left <= [lindex $merged end 1]} {
+    lset merged end 1 [expr {max($right, [lindex $merged end 1])}]
+  } else {
+    lappend merged [list $left $right]
+  }
+}
+
+set pin_args [env_var_or_empty PLACE_PINS_ARGS]
+foreach range $merged {
+  lassign $range left right
+  set span [format "%.2f-%.2f" $left $right]
+  lappend pin_args -exclude bottom:$span -exclude top:$span
+}
+set ::env(PLACE_PINS_ARGS) $pin_args
