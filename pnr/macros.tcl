@@ -3,10 +3,10 @@
 # SRAM macros in two columns at the core edges
 # -----------------------------------------------------------------------------
 
-# The macros carry every signal pin on one side edge, so the left column is
-# mirrored and both columns face the cells in the middle. The search of the
-# macro placer ran for over six minutes on one unit without a result, so the
-# columns are placed here.
+# The left column is mirrored, so that a macro with its signal pins on one
+# side edge faces the cells in the middle. The search of the macro placer ran
+# for over six minutes on one unit without a result, so the columns are
+# placed here.
 
 set block [ord::get_db_block]
 set core  [$block getCoreArea]
@@ -19,6 +19,26 @@ set core_top    [$core yMax]
 
 # Vertical gap between macros of one column
 set macro_gap [expr {round(20.0 * $dbu)}]
+
+# The single-port macros carry their signal pins on the bottom edge, and the
+# nets of a 256x64 macro did not fit through a 20 um gap to the cells (GRT-0116
+# on the transform). Such a macro gets a channel of 60 um below it.
+set pin_channel [expr {round(60.0 * $dbu)}]
+
+proc pins_on_bottom {master} {
+  set bottom 0
+  set signal 0
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ne "SIGNAL"} {
+      continue
+    }
+    incr signal
+    if {[[$mterm getBBox] yMin] == 0} {
+      incr bottom
+    }
+  }
+  return [expr {$signal > 0 && 2 * $bottom > $signal}]
+}
 
 # Row height and site width, to keep macro edges on the cell grid
 set row       [lindex [$block getRows] 0]
@@ -40,6 +60,15 @@ set macros [lsort -integer -decreasing -index 1 $macros]
 set column_top(left)  $core_bottom
 set column_top(right) $core_bottom
 
+# A core narrower than two macros side by side takes a single column at the
+# left edge. The mode decision unit, with two macros and few cells, has such
+# a core at the utilization of config.mk.
+set widest 0
+foreach entry $macros {
+  set widest [expr {max($widest, [[[lindex $entry 0] getMaster] getWidth])}]
+}
+set single_column [expr {2 * $widest + $macro_gap > $core_right - $core_left}]
+
 foreach entry $macros {
   set inst   [lindex $entry 0]
   set master [$inst getMaster]
@@ -47,9 +76,13 @@ foreach entry $macros {
   set height [$master getHeight]
 
   # The lower column takes the next macro
-  set side [expr {$column_top(left) <= $column_top(right) ? "left" : "right"}]
+  set side [expr {$single_column || $column_top(left) <= $column_top(right) ? "left" : "right"}]
 
-  set y [expr {$column_top($side) + ($row_pitch - ($column_top($side) - $core_bottom) % $row_pitch) % $row_pitch}]
+  set y $column_top($side)
+  if {[pins_on_bottom $master]} {
+    set y [expr {$y + $pin_channel - ($y > $core_bottom ? $macro_gap : 0)}]
+  }
+  set y [expr {$y + ($row_pitch - ($y - $core_bottom) % $row_pitch) % $row_pitch}]
   if {$y + $height > $core_top} {
     error "macro [$inst getName] does not fit in the $side column of the core"
   }
