@@ -58,6 +58,12 @@ export TNS_END_PERCENT   = 100
 # -----------------------------------------------------------------------------
 
 export CORE_UTILIZATION ?= 40
+
+# The mode decision unit has 3,196 port bits on 11,000 cells, so its die is
+# sized for the ports rather than for the cells
+ifeq ($(PNR_UNIT),md)
+export CORE_UTILIZATION = 10
+endif
 export PLACE_DENSITY    ?= 0.60
 export PDN_TCL           = $(PNR_DIR)/pdn.tcl
 

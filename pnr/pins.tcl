@@ -38,9 +38,34 @@ foreach range [lsort -real -index 0 $excluded] {
 }
 
 set pin_args [env_var_or_empty PLACE_PINS_ARGS]
+set free_length [expr {2.0 * [$die dx] / $dbu}]
 foreach range $merged {
   lassign $range left right
   set span [format "%.2f-%.2f" $left $right]
   lappend pin_args -exclude bottom:$span -exclude top:$span
+  set free_length [expr {$free_length - 2.0 * ($right - $left)}]
+}
+
+# A unit with more ports than the free edge parts can take (at every second
+# track of 0.48 um) also gets the side edges that have no macro column
+set ports [llength [$block getBTerms]]
+if {$ports > $free_length / 0.96} {
+  foreach side {left right} {
+    set column 0
+    foreach inst [$block getInsts] {
+      if {![[$inst getMaster] isBlock]} {
+        continue
+      }
+      set box [$inst getBBox]
+      if {($side eq "left" && [$box xMin] - [$die xMin] < 2 * $halo * $dbu) ||
+          ($side eq "right" && [$die xMax] - [$box xMax] < 2 * $halo * $dbu)} {
+        set column 1
+      }
+    }
+    if {!$column && [lsearch -exact $pin_args $side:*] >= 0} {
+      set index [lsearch -exact $pin_args $side:*]
+      set pin_args [lreplace $pin_args [expr {$index - 1}] $index]
+    }
+  }
 }
 set ::env(PLACE_PINS_ARGS) $pin_args
