@@ -39,17 +39,22 @@ foreach range [lsort -real -index 0 $excluded] {
 
 set pin_args [env_var_or_empty PLACE_PINS_ARGS]
 set free_length [expr {2.0 * [$die dx] / $dbu}]
+set column_args {}
 foreach range $merged {
   lassign $range left right
   set span [format "%.2f-%.2f" $left $right]
-  lappend pin_args -exclude bottom:$span -exclude top:$span
+  lappend column_args -exclude bottom:$span -exclude top:$span
   set free_length [expr {$free_length - 2.0 * ($right - $left)}]
 }
 
-# A unit with more ports than the free edge parts can take (at every second
-# track of 0.48 um) also gets the side edges that have no macro column
+# A unit with more ports than the free parts can take, at every second track
+# of 0.48 um, keeps the whole top and bottom edges, and the ports under a
+# column reach the cells through the channel below its lowest macro. The side
+# edges without a macro column are opened as well.
 set ports [llength [$block getBTerms]]
-if {$ports > $free_length / 0.96} {
+if {$ports <= $free_length / 0.96} {
+  set pin_args [concat $pin_args $column_args]
+} else {
   foreach side {left right} {
     set column 0
     foreach inst [$block getInsts] {
