@@ -41,6 +41,10 @@ export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macros.tcl
 # the top and bottom edges to keep their nets out of the gaps between macros
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 
+# The parts of the top and bottom edges that face a macro column are excluded
+# as well, once the macros are placed
+export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)/pins.tcl
+
 # -----------------------------------------------------------------------------
 # Corners and timing
 # -----------------------------------------------------------------------------
@@ -54,6 +58,12 @@ export TNS_END_PERCENT   = 100
 # -----------------------------------------------------------------------------
 
 export CORE_UTILIZATION ?= 40
+
+# The mode decision unit has 3,196 port bits on 11,000 cells, so its die is
+# sized for the ports rather than for the cells
+ifeq ($(PNR_UNIT),md)
+export CORE_UTILIZATION = 10
+endif
 export PLACE_DENSITY    ?= 0.60
 export PDN_TCL           = $(PNR_DIR)/pdn.tcl
 
