@@ -90,7 +90,10 @@ CABAC and short rate control cases of `doc/test_plan.rst`, the corner and
 robustness cases at a second seed),
 `test-top-cases-model` (the same cases on the model alone), `test-top-rate`
 (CBR and column refresh against the model, with the CPB and one-second window
-checks) and `test-top-measure` (the figures of the requirements). Their sequences are
+checks), `test-top-rc-accept` (the acceptance case of the requirements, CBR
+over 60 pictures of a 320x240 pan, on a build of the harness without
+coverage that keeps every check) and `test-top-measure` (the figures of the
+requirements). Their sequences are
 generated into `build/cases` by the scripts in `dv/tests/cases`. Top-level
 tests that are expected to fail are listed with their reasons in
 `dv/top/known_failures.tsv`. The harness reports a listed test that fails as
@@ -121,21 +124,29 @@ point table without cover points in the databases or a checker with cover
 points missing from that table, and on a missing database or report section.
 Both are described in sections 4 and 5 of the test plan.
 
-Two further targets are not part of `make check`, because of their run
-time:
+Further targets are not part of `make check`, because of their run time:
 
 ```
 make test-top-rc-long
+make test-top-rc-sweep
+make synth
+make power
 make pnr
 ```
 
-The first runs the CBR and VBR cases of 60 pictures at 320x240 of section
-3.7 of the test plan, on the model and then on the design (14 to 34 minutes
-of wall time for the design step on a shared machine). The second lays out
-units with the router from one configuration (`pnr/config.mk`) and the
-constraints of `syn/pav.sdc`, unit by unit because the design is far past
-40,000 cells, checks each routed netlist against its RTL and runs the reset
-of one synthesized netlist from X (`tools/README.rst`, `pnr/README.rst`).
+`make test-top-rc-long` runs the other CBR and VBR cases of 60 pictures at
+320x240 of section 3.7 of the test plan (VBR, CABAC and two scene cuts), on
+the model and then on the design's build without coverage (14 to 22 minutes
+of wall time per case on a shared machine). `make test-top-rc-sweep` codes
+300 seeded rate configurations on the model. `make synth` synthesizes every
+unit and the whole design, and `make power` estimates the power of the
+synthesized design from the switching activity of top-level runs. `make pnr`
+lays out the units side by side with the router from one configuration
+(`pnr/config.mk`) and the constraints of `syn/pav.sdc`, unit by unit because
+the design is far past 40,000 cells, checks each routed netlist against its
+RTL, runs the reset of one unit netlist and of the whole synthesized design
+from X, and runs a CAVLC and a CABAC encode on the whole synthesized netlist
+against the model (`tools/README.rst`, `pnr/README.rst`).
 
 ## Status
 
@@ -162,9 +173,35 @@ SAD that passed. The corner and robustness cases run at seeds 1 and 2, which
 differ in memory latency and back-pressure, initial state and the timing of
 register accesses and polls. `make test-top-seeds` runs any case at further
 seeds.
-The CABAC cases (the group `cabac` of `make test-top-streams`, two cases of
-`make test-top-encode`, two measurements and the CABAC rate control cases of
-the group `rc`) pass on the design.
+The CABAC cases (the groups `cabac` and `ipcm` of `make test-top-streams`,
+two cases of `make test-top-encode`, two measurements and the CABAC rate
+control cases of the group `rc`) pass on the design.
+
+Under CABAC the I_PCM check is exact. Mode decision flags a macroblock whose
+state-free bound passes the limit, which under CABAC is capped at 3,200 bits,
+and the transform writes its unfiltered reconstruction into the syntax buffer
+as PCM samples. The entropy coder first codes a flagged macroblock as a
+trial, with its context writes in a second bank and every output held back,
+and gives its verdict as soon as it is certain: I_PCM once the
+renormalization shifts pass the limit, normal once the shifts plus the bound
+of the bins still to code are within it. It then codes the macroblock again
+from the unchanged state, normally or as I_PCM, so nothing of a discarded
+coding reaches memory. S3 and deblocking wait for the verdict of a flagged
+macroblock, and the last-column neighbour entry is written at the verdict
+(encoder specification, section 7.5). The group `ipcm` rewinds inter, intra
+16x16 and I_NxN macroblocks in I and P pictures at QP 0, with a lowered
+limit, a 256-byte ring, cabac_zero_words and CBR, and checks from the stream
+that the verdict changes the next macroblock's predictor, P_Skip vector and
+predicted intra 4x4 mode.
+
+Rate control takes the trailing one-second window into each CBR target.
+When the window cap squeezes a target below its natural value, the frame QP
+of IDR and P pictures is raised by one for every sixth of an octave, and the
+target's floor is R/16 (encoder specification, section 9.4). An aborted
+picture is not counted: the buffer level, the P frame QP and the window are
+restored to their state before it. The group `rc` aborts a CBR and a VBR
+picture by SLVERR and resets the encoder in a CBR picture, against the
+model.
 
 Because the model, the design and ffmpeg can agree on a reconstruction that a
 rule of the specification has made wrong, reconstructions are also held to
@@ -207,12 +244,12 @@ The following table gives the state of each part.
 | Intra search | 16x16, chroma and 4x4 modes | `make test-intra` |
 | Mode decision | built, with the forced-intra and forced-skip inputs | `make test-md` |
 | Motion compensation | built | `make test-mc` |
-| Transform, quantization, reconstruction | built with the CAVLC length, the CABAC bound and flag, the I_PCM re-coding and the intra 4x4 loop | `make test-tq` |
+| Transform, quantization, reconstruction | built with the CAVLC length and I_PCM re-coding, the CABAC bound, flag and PCM samples, and the intra 4x4 loop | `make test-tq` |
 | Deblocking and reconstruction writer | built | `make test-dbk` |
-| Entropy coder (CAVLC and CABAC), headers, ring writer | built | `make test-ec` |
+| Entropy coder (CAVLC and CABAC), headers, ring writer | built, with the exact CABAC I_PCM check | `make test-ec` |
 | CABAC arithmetic coder and context store | built, in the entropy coder | `make test-ec-cabac` |
 | CABAC binarizer | built, in the entropy coder | `make test-ec-cabac-bin` |
-| Rate control | fixed QP, CBR and VBR frame QP, macroblock QP, filler, column refresh with its vector limit, the frame bit limit with the QP 51 lift and forced macroblocks, under CAVLC and CABAC | `make test-rc`, `make test-top-rate`, `make test-top-rc-group` |
+| Rate control | fixed QP, CBR and VBR frame QP with the window raise, macroblock QP, filler, column refresh with its vector limit, the frame bit limit with the QP 51 lift and forced macroblocks, aborted pictures not counted, under CAVLC and CABAC | `make test-rc`, `make test-top-rate`, `make test-top-rc-group` |
 | Whole encoder, I and P pictures, CAVLC and CABAC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
 | Frame bit limit of rate control (QP lift and forced modes) | built: `Hd` from the entropy coder, the lift and forced flag in rate control, forced P_Skip and forced intra 16x16 without levels in mode decision and the transform | `make test-rc`, `make test-ec`, `make test-md`, `make test-tq`, `make test-top-rc-group` |
 | Layout of the units | `make pnr` lays out ctrl, axi and dbk (and mc with `make pnr-mc`); the other units are not laid out (known issues) | `make pnr` |
