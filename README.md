@@ -206,7 +206,7 @@ model.
 Because the model, the design and ffmpeg can agree on a reconstruction that a
 rule of the specification has made wrong, reconstructions are also held to
 the source. The bounds follow from the quantization arithmetic of the
-standard (section 2 of `doc/test_plan.rst`) and apply wherever no edge is
+standard (test plan, section 2) and apply wherever no edge is
 filtered. `make test-model` checks that the intra 16x16 luma DC, chroma DC
 and 4x4 paths have unit gain. `make test-model-ffmpeg` holds the picture
 before deblocking of every frame of its cases to the bounds, and codes six
@@ -252,7 +252,7 @@ The following table gives the state of each part.
 | Rate control | fixed QP, CBR and VBR frame QP with the window raise, macroblock QP, filler, column refresh with its vector limit, the frame bit limit with the QP 51 lift and forced macroblocks, aborted pictures not counted, under CAVLC and CABAC | `make test-rc`, `make test-top-rate`, `make test-top-rc-group` |
 | Whole encoder, I and P pictures, CAVLC and CABAC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
 | Frame bit limit of rate control (QP lift and forced modes) | built: `Hd` from the entropy coder, the lift and forced flag in rate control, forced P_Skip and forced intra 16x16 without levels in mode decision and the transform | `make test-rc`, `make test-ec`, `make test-md`, `make test-tq`, `make test-top-rc-group` |
-| Layout of the units | `make pnr` lays out ctrl, axi and dbk (and mc with `make pnr-mc`); the other units are not laid out (known issues) | `make pnr` |
+| Layout of the units | `make pnr` lays out every unit side by side; ctrl, axi, ime, fme, intra, mc, dbk, ec and rc route and meet timing, the window cache, the transform and mode decision fail at global route (known issues) | `make pnr` |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac`, `make test-model-rate` |
 
 ## Measured results
@@ -266,7 +266,7 @@ per unit in `tools/README.rst`.
 
 | Measure | Target | Result | Make target |
 |---|---|---|---|
-| Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 338.9 cycles | `make test-top-measure` |
+| Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 338.9 cycles under CAVLC, 338.4 under CABAC (the sequence has no macroblock flagged for the I_PCM check) | `make test-top-measure` |
 | Reference reads per macroblock at ±64x±32, AR channel, 640x360 | 2,304 bytes | 1,986.8 bytes | `make test-top-measure` |
 | Entropy stage under CABAC, P frames of 640x360 at 60-cycle latency | 360 cycles per macroblock | 45.2 cycles from start to done | `make test-top-measure` |
 | Search, intra and transform enables on a static scene | 20% of cycles each | integer search 18.7%, fractional search 0.0%, intra search 0.8%, transform 19.6% | `make test-top-measure` |
@@ -278,108 +278,146 @@ per unit in `tools/README.rst`.
 | Deblocking, S4 | 300 cycles | 255 cycles | `make test-dbk` |
 | CABAC coder rate without output stalls | one bin per cycle | 20,000 bins in 20,000 cycles | `make test-ec-cabac` |
 | CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
+| CABAC I_PCM macroblocks, pcmpatch_128x96 at QP 26 (three pictures) | none | 0, 0 and 0 with the exact check (9, 10 and 10 with the bound of six bits per context-coded bin) | `pav_model_cli --report`, built by `make test-model-ffmpeg` |
+| CABAC rewinds to I_PCM at QP 0, design | none | 13, 11 and 11 per picture (`cabac_ipcm_rewind_qp0`), 22 per picture with IPCM_LIMIT 1900, bit for bit with the model | `make test-top-ipcm-group` |
+| Cycles per macroblock under CABAC at QP 0 with many flagged macroblocks, 128x96 | none (entropy coding may exceed 360 at low QP) | 3,902 (561,900 cycles for three pictures of `cabac_ipcm_rewind_qp0`) | `make test-top-ipcm-group` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 19 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit at 96 MHz | 0 ns or more | every unit meets it. The smallest margins are 0.006 ns (intra search, `make synth-intra` after the column refresh rule), 0.009 ns (mode decision, `make synth-md` on the merged tree), 0.01 to 0.02 ns (transform, `make synth-tq`), 0.03 ns (integer search, `make synth-ime`), 0.05 ns (entropy coder, `make synth-ec`) and 0.13 ns (rate control with the frame bit limit, `make synth-rc`). The whole design met the clock by 0.13 ns in `make synth` on the tree before this round of rate control, refresh and transform changes | `make synth`, `make synth-UNIT` |
-| Layouts at 96 MHz, slow and fast corners | every net routed, no router DRC violation, setup and hold slack 0 or more | ctrl, axi, mc and dbk pass (smallest setup slack 0.674 ns in dbk at the slow corner, smallest hold slack 0.165 ns in axi at the fast corner); the other units were not laid out | `make pnr-ctrl`, `make pnr-axi`, `make pnr-mc`, `make pnr-dbk` |
-| Line and branch coverage of `rtl/` | 90% | 98.8% of lines, 98.0% of branches, 80 cover points of 11 checkers hit, over every test of `make test` | `make coverage` |
-| One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | +4.69% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
-| One-second CBR windows from picture 10 on, design, CABAC, 128x96 pan at 100 kbit/s and 10 pictures per second | ±5% | +3.34% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rc-group` |
-| One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | -3.12% worst (CAVLC), -3.12% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
+| Worst setup slack per unit and whole design at 96 MHz, before layout | 0 ns or more, every warning waived with its reason | every unit and the whole design meet it, and the warning check passes. The smallest margins are 0.006 ns (intra search), 0.02 ns (mode decision and deblocking), 0.03 ns (integer search and transform); the whole design meets it by 0.35 ns. Per unit in `tools/README.rst` | `make synth` |
+| Layouts at 96 MHz, slow and fast corners | every net routed, no router DRC violation, setup and hold slack 0 or more | nine units pass: ctrl, axi, ime, fme, intra, mc, dbk, ec and rc (smallest setup slack 0.698 ns in dbk at the slow corner, smallest hold slack 0.129 ns in ime at the fast corner). The window cache, the transform and mode decision fail at global route. Most layouts hold the RTL from before the I_PCM check and the window raise (known issues) | `make pnr-UNIT` |
+| Routed netlist equal to its RTL | every unit | ctrl, axi, dbk and ec proved equal from reset; ime, fme, intra, mc and rc gave no answer in 1,800 s; wcache, tq and md have no routed netlist | `make pnr-eq-UNIT` |
+| Top-level encode on the synthesized whole-design netlist | bit for bit with the model | `model_match` (CAVLC, 80x56, four pictures) and `cabac_encode_ipcm_128x96` (CABAC, two pictures) pass, on the tree before the I_PCM check and the window raise were merged | `make netlist-top` |
+| Whole synthesized design started from X | every control output known after reset | 11 of 11, same tree as the row above | `make netlist-reset` |
+| Power at 96 MHz, typical corner, synthesized netlist without wires or clock tree, activity of top-level runs | none (judged after correctness) | 354.2 mW on the moving 640x360 P pictures (fractional search 142.8, integer search 68.5, intra search 35.5, window cache 30.9), 95.2 mW on the static scene, on the tree before the I_PCM check and the window raise were merged | `make power` |
+| Lint warnings, Verilator `-Wall` and slang `-Weverything` with the waived classes of the Makefile, four builds | none | none | `make lint` |
+| Line and branch coverage of `rtl/` | 90% | 98.8% of lines, 98.0% of branches, 94 cover points of 11 checkers hit, over every test of `make test` | `make coverage` |
+| Acceptance case: one-second CBR windows after the first ten pictures, design, 60 pictures of a 320x240 pan at 500 kbit/s and 30 pictures per second | ±5%, no CPB overflow or underflow | -2.22% worst, 21 windows, none outside, bit for bit with the model, decoded by ffmpeg to the reconstruction, no CPB overflow or underflow | `make test-top-rc-accept` |
+| One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | -3.12% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
+| One-second CBR windows from picture 10 on, design, CABAC, 128x96 pan at 100 kbit/s and 10 pictures per second | ±5% | -2.53% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rc-group` |
+| One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | +2.07% worst (CAVLC), -3.12% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
 | Formal proofs | every proof passes | 7 of 7 pass, 5 unbounded (k-induction or PDR) and 2 bounded (depths in the test plan) | `make formal` |
-| Wall time of `make check` from a clean clone, 8 cores | 10 minutes for lint, test and elab, half an hour with coverage, formal and mutants | not measured whole on the final tree. A run of `.ci/run` on a clean clone was stopped after 22 minutes, while the top-level models were still compiling (its `make test-rc` had failed on a stimulus that was fixed next). The run of the final tree in the same folder, with the models built so far and the compiler cache kept, passed in 21 min 38 s (lint, test with 27 targets, elab, coverage, 137 mutant rows, 7 proofs). A cold run is therefore estimated at 30 to 45 minutes, and the ten-minute aim for lint, test and elab is missed | `.ci/run` |
+| Wall time of `make check` from a clean clone, 8 cores | 10 minutes for lint, test and elab, half an hour with coverage, formal and mutants | 45 min 30 s for `.ci/run` on a clean clone with an empty compiler cache and an empty HOME, package installation included, on a machine otherwise nearly idle (lint on 4 builds, test with 28 targets, elab on 4 builds, coverage, 137 mutant rows, 7 proofs). Both aims are missed (known issues) | `.ci/run` |
 
 ## Known issues
 
 Each line gives an open point and its reason.
 
-1. `make test-top-rc-long` (the CBR and VBR cases of 60 pictures at 320x240
-   of section 3.7 of the test plan) is not part of `make check`, because its
-   design step takes 14 to 34 minutes. Its four CAVLC cases passed bit for
-   bit with rate control's frame bit limit in place, but before the
-   forced-macroblock coding of the transform and the column refresh limit
-   were merged, and its CABAC case was run on its own before those merges.
-   It has not been run on the final tree. The forced-mode cases of the group
-   `rc` of `make test-top-streams`, which force and lift macroblocks in IDR
-   and P pictures under CAVLC and CABAC, run in `make check`.
-2. Under CABAC the I_PCM check uses the bound of `doc/encoder.rst` section
-   7.5, six bits for every context-coded bin. At QP 26 it makes 529 of the
-   920 IDR macroblocks of rotate_640x360 I_PCM (`cabac_rotate_640x360` of
-   `make test-top-streams`), so CABAC IDR pictures are larger than CAVLC
-   ones at mid QP. The bound is what the specification prescribes, and a
-   tighter one needs the context states, which the transform does not have.
-3. A decoder that starts at a P picture recovers from the end of the first
+1. `make test-top-rc-long` (VBR, CABAC and the two scene cuts, 60 pictures
+   at 320x240) is not part of `make check`, because each case takes 14 to 22
+   minutes on the build without coverage. Its five cases passed bit for bit
+   with the model on the final rate control, with no CPB error. The CAVLC CBR
+   acceptance case runs in `make check` (`make test-top-rc-accept`).
+2. The exact CABAC I_PCM check codes a flagged macroblock as a trial up to
+   its verdict before its real coding, and S3 waits for every verdict, even
+   where the verdict changes nothing downstream. At QP 0 with many flagged
+   macroblocks a picture takes about 3,900 cycles per macroblock
+   (`cabac_ipcm_rewind_qp0`, `make test-top-ipcm-group`). The P-picture
+   figures of `make test-top-measure` hold no flagged macroblock, and no case
+   measures IDR pictures at QP 26 with flagged macroblocks, so the cost of
+   the waits at mid QP is not measured.
+3. The figure of 529 I_PCM macroblocks of 920 in the CABAC IDR picture of
+   rotate_640x360 at QP 26, which the bound of six bits per context-coded
+   bin was said to give, was not reproduced: the model at the bound gives no
+   I_PCM macroblock there. The change shows on `pcmpatch_128x96` at QP 26,
+   whose pictures had 9, 10 and 10 I_PCM macroblocks with the bound and have
+   none with the exact check (`pav_model_cli --report`, built by `make
+   test-model-ffmpeg`).
+4. The early normal verdict of the I_PCM check is not visible at the ports
+   and is checked only by the entropy coder's testbench (`make test-ec`,
+   `make test-ec-cabac`). It relies on the bound of mode decision counting
+   exactly the bins that the coder codes, and an assertion catches a
+   difference only when a trial runs to its last bin.
+5. The exact I_PCM check costs area and power. The second context bank of
+   the trial adds about 3,200 flip-flops to the entropy coder (`make
+   synth-ec`, 76,933 cells against 59,944 before), the syntax buffer doubles
+   to 64 words per entry to hold the PCM samples, and the transform writes
+   the PCM words of every CABAC macroblock that is not forced, because the
+   flag is known only after the rows have gone out.
+6. A decoder that starts at a P picture recovers from the end of the first
    complete refresh sweep (refresh columns 0 to W - 1) that begins at or
    after its start picture, so up to 2W - 1 P pictures after the start, not
-   within one refresh period (`doc/encoder.rst` section 9.6). Left of the
+   within one refresh period (encoder specification, section 9.6). Left of the
    refresh column the search is limited and no macroblock is early-skipped,
    which costs bits on static scenes with refresh on.
-4. The source-fidelity check of the model failed on a case outside the
-   suite on an intermediate tree, before the forced-macroblock coding was
-   merged: `rc_pan_128x96`, 24 pictures in VBR at 100 kbit/s and 30 pictures
-   per second, gave 39 errors under CABAC and 20 under CAVLC from picture 10
-   on (worst RMS 7.6 against a bound of 3.75 at QP 15). The same sequence
-   and rate on the final model, under CAVLC and CABAC with CPB sizes from
-   50,000 to 1,000,000 bits and the reset values of the other registers,
-   passed the check in a run outside the suite. The settings of the failing
-   run are not known exactly, its cause was not found, and the case is not
-   in the suite.
-5. The window banks grant the integer search port first, and motion
-   compensation and the fractional search take turns after it. With every
-   reader at full rate (`make test-wcache`), motion compensation and
-   fractional search reads wait up to 148 and 144 cycles at the 99th
-   percentile in the three builds. The fractional search and motion
-   compensation unit tests do not run at that profile. The profile that
-   `make test-ime` uses was measured with testbench readers, not with the
-   real units, and the integer search takes 318 of its 320 cycles under it.
-6. The model's CABAC streams decode with ffmpeg to the model's
-   reconstruction (`make test-model-ffmpeg-cabac`) for I slices and
-   cabac_init_idc 0, which the specification fixes. The m and n values for
-   cabac_init_idc 1 and 2 are checked by `make test-model` and by a
-   comparison with a second listing of the standard's tables, not by a
-   decoder.
-7. CBR holds the one-second band by the picture targets, the frame and
-   macroblock QP and filler, and forces macroblocks only against CPB
-   underflow (`doc/encoder.rst` sections 9.4 and 9.5). At a scene cut the
-   band is exceeded for up to one second: +40.25% for a detailed scene after
-   a static one at 320x240 and 300 kbit/s (`make test-model-rate`, a case
-   that checks the CPB only).
-8. An aborted frame is counted by rate control when the abort comes after
-   the frame's access unit size has reached it, and the model is not run on
-   such a case. No top-level case aborts a CBR or VBR frame.
-9. The setup margins at 96 MHz are small (0.006 ns for the intra search,
-   0.009 ns for mode decision, 0.01 to 0.02 ns for the transform). `make
-   synth` as a whole ran on the tree before this round of rate control,
-   refresh and transform changes, and the units changed since were
-   synthesized on their own (`tools/README.rst`).
-10. `make synth` fails its warning check on the whole design: 2,361
-    constant register bits are not waived, 356 of which are constant only in
-    the whole design (172 in the write merge of the AXI engine, the rest in
-    the decimated port of the window cache and the sums of the fractional
-    search) and have not been reviewed. The unit runs pass their checks with
-    the waivers of `tools/synth_waivers.tsv`, most of them pipeline bits that
-    the arithmetic or the port fixes.
-11. Synthesis warns (SV-222) that the function `check` of
-    `rtl/wcache/pav_wcache_port.sv` reads `chroma_filled`, `luma_filled` and
-    `release_mask` directly instead of as arguments, so netlist and
-    simulation can differ there. It has not been changed.
-12. Layout (`make pnr`) covers ctrl, axi, mc and dbk, which pass routing,
-    DRC and timing at both corners. The window cache, integer and fractional
-    search, intra search, mode decision, transform, entropy coder and rate
-    control were not laid out. The routed netlists of ctrl and axi are
-    proved equal to their RTL from reset, with registers without reset
-    assumed to power up alike in both. Those of dbk and mc got no answer
-    within 1,800 s (for dbk at the bit masks of its write-back SRAMs), so
-    `make pnr` fails. The ctrl netlist, started from X in the simulator,
-    leaves reset with its 27 one-bit control outputs known, while the 223
-    bits of `rc.coding` from the job queue storage, which has no reset, stay
-    X. No top-level test has run on a synthesized netlist, and the whole
-    design has not been started from X.
-13. Source fidelity is checked on the design's reconstruction only in
+7. At a scene cut the one-second windows that hold the cut picture stay out
+   of the ±5% band, because no later target can change them. The window
+   raise of the frame QP then brings the window back as fast as the QP
+   limits allow: +55.82% worst with 20 of 21 windows out for a detailed
+   scene after a static one (+64.16% before the raise), and +26.15% with 8
+   of 21 out at a cut between detailed scenes (+26.36% and 10 before), both
+   at 300 kbit/s on the design and the model (`make test-top-rc-long`). A
+   hard limit from the band is not used, because the frame bit limit's
+   reserve exceeds 5% of the rate at low rates and would force ordinary
+   pictures (design review finding R18).
+8. The first one-second window holds the first IDR picture, so the raise
+   squeezes the picture that completes it: in the 320x240 pan at 500 kbit/s
+   picture 29 is coded at QP 49 against 24 for its neighbours (`make
+   test-model-rate`). The window lies in the first ten pictures, which the
+   band check leaves out, but the quality drop is visible.
+9. The testbench of `make test-rc` compares with its own C++ reading of
+   sections 9.4 and 9.5 of the encoder specification, not with the model's
+   code. Equality of the design and the model rests on the top-level rate
+   cases.
+10. The window banks grant the integer search port first, and motion
+    compensation and the fractional search take turns after it. With every
+    reader at full rate (`make test-wcache`), motion compensation and
+    fractional search reads wait up to 148 and 144 cycles at the 99th
+    percentile in the three builds. The fractional search and motion
+    compensation unit tests do not run at that profile. The profile that
+    `make test-ime` uses was measured with testbench readers, not with the
+    real units, and the integer search takes 318 of its 320 cycles under it.
+11. The model's CABAC streams decode with ffmpeg to the model's
+    reconstruction (`make test-model-ffmpeg-cabac`) for I slices and
+    cabac_init_idc 0, which the specification fixes. The m and n values for
+    cabac_init_idc 1 and 2 are checked by `make test-model` and by a
+    comparison with a second listing of the standard's tables, not by a
+    decoder.
+12. Layout (`make pnr`): the window cache and the transform fail global
+    route beside their SRAM macros, whose pins lie on the bottom edge, and
+    mode decision fails under its right macro column with its 3,196 ports.
+    Each was run two or three times, and the window cache and the transform
+    were not run again with the 60 um channel under the macros that let the
+    entropy coder route. The nine other units pass, but all of them except
+    motion compensation were laid out from the RTL before the exact I_PCM
+    check, the window raise of rate control and the lint changes, so the
+    entropy coder, rate control, deblocking and control layouts are not of
+    the final RTL. `make pnr` therefore fails.
+13. Equivalence of the layouts: the routed netlists of ctrl, axi, dbk and ec
+    are proved equal to their RTL from reset, with the checker free to choose
+    the RTL's power-up state and the registers without reset. Those of ime,
+    fme, intra, mc and rc gave no answer within 1,800 s, because of reference
+    bits that the checker cannot pair, and count as failures. The proofs were
+    not split into submodules.
+14. The netlist runs (`make netlist-top`, `make netlist-reset`) and the power
+    estimate (`make power`) ran on the synthesized design of the tree before
+    the exact I_PCM check and the window raise were merged, and were not run
+    again. The power figures leave out wires, the clock tree and glitches,
+    and only the integer and fractional search have routed figures (`make
+    power-routed`, 158.8 and 285.3 mW on the moving scene, with default
+    activity on their inputs). The control unit has no clock gate and takes
+    about 19 mW with the encoder idle.
+15. The setup margins of synthesis at 96 MHz are small (0.006 ns for the
+    intra search, 0.02 ns for mode decision and deblocking in `make synth`),
+    and no path was pipelined. The layouts, which have wires, met the clock
+    in every unit that routed.
+16. No assertion checks that every AXI read of a frame has returned when the
+    frame ends. The sequencer waits for write responses only and captures
+    errors only while a frame runs, so an error on a read still outstanding
+    at the end of a frame would be dropped, or would abort the next frame if
+    it arrived in that frame's first cycle. Every read of a frame is used by
+    its macroblocks before the last one is coded, so none should be
+    outstanding, but this was found by reading and is not shown by a test.
+17. Read and write responses are routed to their clients by the low bits of
+    RID and BID only, so a subordinate that returned an identifier never
+    issued would have its response taken by another client rather than
+    flagged. The ring writer takes a pointer reset only when idle, which
+    holds because RING_BASE and RING_SIZE can be written only while the
+    encoder is idle, but no assertion ties the two.
+18. Source fidelity is checked on the design's reconstruction only in
     pictures where no edge is filtered, because the strong filter can move a
     sample by more than the quantization bounds. The model's pictures before
     deblocking are checked in every frame instead.
-14. The two AXI read routing proofs of `make formal` are bounded (depths 18
+19. The two AXI read routing proofs of `make formal` are bounded (depths 18
     and 10), because the solver time grows steeply with depth, and
     `ctrl_abort` is proved by PDR. The properties of the proofs are also
     concurrent assertions in the bound checkers. On fault copies in the
@@ -387,7 +425,7 @@ Each line gives an open point and its reason.
     the sequencer invariants, which were never seen to fail. The control test
     never starts a stage sooner than 40 cycles after an abort, so the
     assertion of the 11 quiet cycles after an abort was only seen evaluated.
-15. Deliberate test bugs M30, M35, M37, M47, M71, M78, M81, M83, M89, M95
+20. Deliberate test bugs M30, M35, M37, M47, M71, M78, M81, M83, M89, M95
     and M102 of `dv/mutants/table.tsv` survive their unit tests and are
     proved equivalent to the design by the make targets listed with their
     methods and assumptions in `dv/mutants/proofs.tsv` (`make prove-m37` and
@@ -395,21 +433,29 @@ Each line gives an open point and its reason.
     that the proof `ctrl_abort` of `make formal` shows, and its proof takes
     the decision stage's use of the costs from a model of that stage. M95 is
     proved on the entropy coder's element path, which the proof checks is the
-    only reader of the changed element. M50 survives `make test-ec-cabac`,
-    which reads a bit past the end of a vector as 0, and is killed by the
-    four-state run `make test-4state-ec-cabac` that `dv/mutants/further.tsv`
-    names for it.
-16. Deliberate test bug M248 survives `make test-ec`: it reads a field with
+    only reader of the changed element. The proof of M47 ties the trial
+    input of the CABAC coder to 0, so it does not cover trial bins. M50
+    survives `make test-ec-cabac`, which reads a bit past the end of a vector
+    as 0, and is killed by the four-state run `make test-4state-ec-cabac`
+    that `dv/mutants/further.tsv` names for it.
+21. Deliberate test bug M248 survives `make test-ec`: it reads a field with
     `$unsigned` where the design has `$signed`, but the field is assigned to
     a signed signal of the same width, so it looks equivalent by reading. No
     proof has been run, and it stays in `dv/mutants/known.tsv`. Both waivers
     of the mutant table are used (M04, M15).
-17. The sequence, intra 4x4, CABAC and rate groups of the top level run at
-    seed 1 only.
-18. The testbench of `make test-rc` computes the size per macroblock in a
+22. The sequence, intra 4x4, CABAC, I_PCM and rate groups of the top level
+    run at seed 1 in `make check`. The I_PCM group also passed at seeds 2
+    and 3 outside it.
+23. The testbench of `make test-rc` computes the size per macroblock in a
     32-bit integer, which overflows for a picture of one macroblock at bit
     rates near 2^32, so its one-macroblock pictures use a fixed
     configuration. `make test-4state-top` was not run after the testbench
     builds gained the coverage options.
-19. The entropy coder's coefficient store uses two-port macros at 38% of
+24. `make check` from a clean clone takes 45 min 30 s on 8 cores (`.ci/run`),
+    against the aims of ten minutes for lint, test and elab and half an hour
+    in all. Most of it is the compilation of the four builds of the
+    top-level harness and the long top-level groups, among them the
+    acceptance case of 60 pictures, which runs about ten minutes on its
+    build without coverage.
+25. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
