@@ -315,9 +315,9 @@ Each line gives an open point and its reason.
    figures of `make test-top-measure` hold no flagged macroblock, and no case
    measures IDR pictures at QP 26 with flagged macroblocks, so the cost of
    the waits at mid QP is not measured.
-3. The figure of 529 I_PCM macroblocks of 920 in the CABAC IDR picture of
-   rotate_640x360 at QP 26, which the bound of six bits per context-coded
-   bin was said to give, was not reproduced: the model at the bound gives no
+3. The earlier figure of 529 I_PCM macroblocks of 920 in the CABAC IDR
+   picture of rotate_640x360 at QP 26 with the bound of six bits per
+   context-coded bin was not reproduced: the model at the bound gives no
    I_PCM macroblock there. The change shows on `pcmpatch_128x96` at QP 26,
    whose pictures had 9, 10 and 10 I_PCM macroblocks with the bound and have
    none with the exact check (`pav_model_cli --report`, built by `make
@@ -453,9 +453,9 @@ Each line gives an open point and its reason.
     builds gained the coverage options.
 24. `make check` from a clean clone takes 45 min 30 s on 8 cores (`.ci/run`),
     against the aims of ten minutes for lint, test and elab and half an hour
-    in all. Most of it is the compilation of the four builds of the
-    top-level harness and the long top-level groups, among them the
-    acceptance case of 60 pictures, which runs about ten minutes on its
-    build without coverage.
+    in all. No top-level group had finished 23 minutes into the run, while
+    the four builds of the top-level harness compiled, and the top-level
+    groups took most of the rest, among them the acceptance case of 60
+    pictures, which runs about ten minutes on its build without coverage.
 25. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
