@@ -305,7 +305,8 @@ Each line gives an open point and its reason.
 1. `make test-top-rc-long` (VBR, CABAC and the two scene cuts, 60 pictures
    at 320x240) is not part of `make check`, because each case takes 14 to 22
    minutes on the build without coverage. Its five cases passed bit for bit
-   with the model on the final rate control, with no CPB error. The CAVLC CBR
+   with the model on the final rate control, with no CPB error, on the tree
+   before the exact I_PCM check was merged, and were not run again after. The CAVLC CBR
    acceptance case runs in `make check` (`make test-top-rc-accept`).
 2. The exact CABAC I_PCM check codes a flagged macroblock as a trial up to
    its verdict before its real coding, and S3 waits for every verdict, even
