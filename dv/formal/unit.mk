@@ -17,7 +17,7 @@ formal-%:
 	python3 dv/formal/pav_formal_run.py dv/formal $(FORMAL_BUILD) --only $*
 
 .PHONY: prove-m30 prove-m35 prove-m37 prove-m47 prove-m71 prove-m78 prove-m81 prove-m83 prove-m89 \
-        prove-m95 prove-m102 prove-m248
+        prove-m95 prove-m102 prove-m248 prove-m15
 
 # Mutant M30 against the record path, unbounded by k-induction
 prove-m30:
@@ -88,3 +88,8 @@ prove-m95:
 prove-m248:
 	bash dv/formal/prove_eqy.sh M248 pav_ec_pack rtl/pav_pkg.sv rtl/ec/pav_ec_pkg.sv rtl/ec/pav_ec_pack.sv
 
+# Mutant M15 against the macroblock decision, every partition by k-induction,
+# with its unchanged cost stage as a black box
+prove-m15:
+	bash dv/formal/prove_eqy.sh --blackbox pav_md_cost M15 pav_md_decide rtl/pav_pkg.sv \
+	  rtl/md/pav_md_pkg.sv rtl/md/pav_md_cost.sv rtl/md/pav_md_decide.sv
