@@ -9,7 +9,8 @@
 # (1200 when unset) for a machine under load.
 # The row is killed when its test reports FAIL or a failed assertion, the
 # cycle watchdog included. A build error, a crash and a wall-clock time-out
-# are recorded but are no kill. Exits 0 for a killed or waived row.
+# are recorded but are no kill. The outcome goes to build/mutants/ID.outcome
+# for count.sh. Exits 0 for a killed, proven, waived or known row.
 
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -19,12 +20,16 @@ id=$1
 work=$root/build/mutants
 copy=$work/$id
 mkdir -p "$work"
+rm -f "$work/$id.outcome"
+
+# Outcome line: kind, then how
+outcome() { echo "$*" > "$work/$id.outcome"; }
 
 # The copy compiles through the cache of this tree
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-[ -n "$row" ] || { echo "FAIL mutant $id: no such row"; exit 1; }
+[ -n "$row" ] || { outcome failed no-row; echo "FAIL mutant $id: no such row"; exit 1; }
 # Fields by position, since a fault may delete its text and leave one empty
 field() { awk -F'\t' -v n="$1" '{ print $n }' <<< "$row"; }
 unit=$(field 2)
@@ -64,6 +69,7 @@ fi
 if [ -n "$target" ] && [ "$result" != line-gone ]; then
   if make -C "$root" "$target" > "$work/$id.proof.log" 2>&1; then
     echo proven > "$work/$id.result"
+    outcome proven "$target"
     rm -rf "$copy"
     echo "PASS mutant $id ($unit $class): proven equivalent by make $target, test not run"
     exit 0
@@ -88,6 +94,7 @@ if [ "$result" != line-gone ]; then
       if grep -q -E '^FAIL |Assertion failed|watchdog' "$copy/further.log"; then
         result=killed
         test=$further
+        outcome killed-further "$further"
       fi
     fi
   elif ! grep -q -E '^(PASS|FAIL) ' "$log" && grep -q -E '%Error|error:' "$log"; then
@@ -99,26 +106,32 @@ fi
 
 echo "$result" > "$work/$id.result"
 if [ "$result" = killed ]; then
+  [ -f "$work/$id.outcome" ] || outcome killed "$test"
   rm -rf "$copy"
   echo "PASS mutant $id ($unit $class): killed by $test"
   exit 0
 fi
 if [ -f "$waivers" ] && grep -q -P "^$id\t" "$waivers"; then
+  outcome waived "$result"
   echo "PASS mutant $id ($unit $class): $result, waived"
   exit 0
 fi
 if [ -n "$target" ]; then
   if [ $proof_failed -eq 0 ] && make -C "$root" "$target" > "$work/$id.proof.log" 2>&1; then
+    outcome proven "$target"
     echo "PASS mutant $id ($unit $class): $result, proven equivalent by make $target"
     exit 0
   fi
+  outcome failed "$result"
   echo "FAIL mutant $id ($unit $class): $result, and make $target did not pass"
   exit 1
 fi
 known=$root/dv/mutants/known.tsv
 if [ -f "$known" ] && grep -q -P "^$id\t" "$known"; then
+  outcome known "$result"
   echo "KNOWN mutant $id ($unit $class): $result under $test, listed as a known issue"
   exit 0
 fi
+outcome failed "$result"
 echo "FAIL mutant $id ($unit $class): $result under $test"
 exit 1
