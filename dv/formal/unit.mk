@@ -17,7 +17,7 @@ formal-%:
 	python3 dv/formal/pav_formal_run.py dv/formal $(FORMAL_BUILD) --only $*
 
 .PHONY: prove-m30 prove-m35 prove-m37 prove-m47 prove-m71 prove-m78 prove-m81 prove-m83 prove-m89 \
-        prove-m95 prove-m102
+        prove-m95 prove-m102 prove-m04
 
 # Mutant M30 against the record path, unbounded by k-induction
 prove-m30:
@@ -83,3 +83,7 @@ prove-m102:
 # k-induction
 prove-m95:
 	bash dv/formal/prove_m95.sh
+
+# Mutant M04 against the read engine, unbounded by k-induction
+prove-m04:
+	bash dv/formal/prove_m04.sh
