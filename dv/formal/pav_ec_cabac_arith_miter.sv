@@ -9,16 +9,18 @@ module pav_ec_cabac_arith_miter
     input logic clk,
 
     // Inputs of both copies
-    input logic                 rst_n,
-    input logic                 clear,
-    input logic                 advance,
-    input logic                 count_restart,
-    input logic                 in_valid,
-    input bin_kind_e            in_kind,
-    input logic                 in_value,
-    input logic                 in_lps,
-    input logic      [3:0][7:0] in_range_lps,
-    input element_t             in_element
+    input logic                             rst_n,
+    input logic                             clear,
+    input logic                             advance,
+    input logic                             count_restart,
+    input logic                             in_valid,
+    input logic                             in_trial,
+    input bin_kind_e                        in_kind,
+    input logic                             in_value,
+    input logic                             in_lps,
+    input logic      [            3:0][7:0] in_range_lps,
+    input element_t                         in_element,
+    input logic      [PCM_COUNT_W-1:0]      limit
 );
 
   localparam int OUTSTANDING_W = 26;
@@ -26,9 +28,6 @@ module pav_ec_cabac_arith_miter
   // ---------------------------------------------------------------------------
   // Both copies
   // ---------------------------------------------------------------------------
-
-  // Trial bins are left out. They move only the shadow range and the trial
-  // count and never reach the resolution stage, which the coder checker asserts.
 
   logic                     push_a;
   logic                     push_b;
@@ -48,6 +47,10 @@ module pav_ec_cabac_arith_miter
   logic [              3:0] tail_length_b;
   logic                     flush_a;
   logic                     flush_b;
+  logic                     verdict_valid_a;
+  logic                     verdict_valid_b;
+  logic                     verdict_pcm_a;
+  logic                     verdict_pcm_b;
   logic                     busy_a;
   logic                     busy_b;
 
@@ -60,7 +63,7 @@ module pav_ec_cabac_arith_miter
       .advance        (advance),
       .count_restart  (count_restart),
       .in_valid       (in_valid),
-      .in_trial       (1'b0),
+      .in_trial       (in_trial),
       .in_kind        (in_kind),
       .in_value       (in_value),
       .in_lps         (in_lps),
@@ -75,9 +78,9 @@ module pav_ec_cabac_arith_miter
       .cmd_tail       (tail_a),
       .cmd_tail_length(tail_length_a),
       .cmd_flush      (flush_a),
-      .limit          ('0),
-      .verdict_valid  (),
-      .verdict_pcm    (),
+      .limit          (limit),
+      .verdict_valid  (verdict_valid_a),
+      .verdict_pcm    (verdict_pcm_a),
       .busy           (busy_a)
   );
 
@@ -90,7 +93,7 @@ module pav_ec_cabac_arith_miter
       .advance        (advance),
       .count_restart  (count_restart),
       .in_valid       (in_valid),
-      .in_trial       (1'b0),
+      .in_trial       (in_trial),
       .in_kind        (in_kind),
       .in_value       (in_value),
       .in_lps         (in_lps),
@@ -105,9 +108,9 @@ module pav_ec_cabac_arith_miter
       .cmd_tail       (tail_b),
       .cmd_tail_length(tail_length_b),
       .cmd_flush      (flush_b),
-      .limit          ('0),
-      .verdict_valid  (),
-      .verdict_pcm    (),
+      .limit          (limit),
+      .verdict_valid  (verdict_valid_b),
+      .verdict_pcm    (verdict_pcm_b),
       .busy           (busy_b)
   );
 
@@ -115,8 +118,11 @@ module pav_ec_cabac_arith_miter
   // Bin order
   // ---------------------------------------------------------------------------
 
-  // After a reset or a clear the binarizer sends BIN_START ahead of any
-  // decision, bypass or terminate bin. Elements may come first.
+  // After a reset or a clear the binarizer sends a BIN_START outside any trial
+  // ahead of every decision, bypass or terminate bin outside a trial. Trial
+  // bins of any kind may come first. A flagged first macroblock of a slice
+  // sends its BIN_START as a trial bin, which leaves low alone, and sends it
+  // again outside the trial at its restart.
   logic started = 1'b0;
   logic start_taken = 1'b0;
   logic start_done = 1'b0;
@@ -124,8 +130,8 @@ module pav_ec_cabac_arith_miter
   logic interval_coding;
   logic resolve_coding;
 
-  assign coding_bin      = in_kind inside {BIN_DECISION, BIN_BYPASS, BIN_TERMINATE};
-  assign interval_coding = u_design.interval_valid &&
+  assign coding_bin      = !in_trial && (in_kind inside {BIN_DECISION, BIN_BYPASS, BIN_TERMINATE});
+  assign interval_coding = u_design.interval_valid && !u_design.interval_trial &&
                            (u_design.interval_kind inside {BIN_DECISION, BIN_BYPASS, BIN_TERMINATE});
   assign resolve_coding  = u_design.resolve_valid && !u_design.resolve_is_element &&
                            !u_design.resolve_start;
@@ -136,20 +142,27 @@ module pav_ec_cabac_arith_miter
       start_taken <= 1'b0;
       start_done  <= 1'b0;
     end else begin
-      if (advance && in_valid && (in_kind == BIN_START)) begin
+      if (advance && in_valid && !in_trial && (in_kind == BIN_START)) begin
         start_taken <= 1'b1;
       end
-      if (advance && u_design.interval_valid && (u_design.interval_kind == BIN_START)) begin
+      if (advance && u_design.interval_valid && !u_design.interval_trial &&
+          (u_design.interval_kind == BIN_START)) begin
         start_done <= 1'b1;
       end
     end
   end
 
+  // Inputs as the binarizer sends them. A trial start always comes marked as a
+  // trial bin, which the coder checker asserts (a_trial_start_marked).
   always_comb begin
     if (!started) begin
       assume (!rst_n);
     end
-    assume (in_kind inside {BIN_DECISION, BIN_BYPASS, BIN_TERMINATE, BIN_START, BIN_ELEMENT});
+    assume (in_kind inside {BIN_DECISION, BIN_BYPASS, BIN_TERMINATE, BIN_START, BIN_ELEMENT,
+                            BIN_TRIAL});
+    if (in_kind == BIN_TRIAL) begin
+      assume (in_trial);
+    end
     if (!start_taken) begin
       assume (!(advance && in_valid && coding_bin));
     end
@@ -162,19 +175,26 @@ module pav_ec_cabac_arith_miter
   always_comb begin
     if (started) begin
       assert (u_design.interval_valid == u_mutant.interval_valid);
+      assert (u_design.interval_trial == u_mutant.interval_trial);
       assert (u_design.interval_kind == u_mutant.interval_kind);
       // Data registers hold a value only under their valid flag
       if (u_design.interval_valid) begin
         assert (u_design.interval_kind inside {BIN_DECISION, BIN_BYPASS, BIN_TERMINATE, BIN_START,
-                                               BIN_ELEMENT});
+                                               BIN_ELEMENT, BIN_TRIAL});
+        if (u_design.interval_kind == BIN_TRIAL) begin
+          assert (u_design.interval_trial);
+        end
         assert (u_design.interval_value == u_mutant.interval_value);
         assert (u_design.interval_lps == u_mutant.interval_lps);
         assert (u_design.interval_range_lps == u_mutant.interval_range_lps);
         assert (u_design.interval_element == u_mutant.interval_element);
       end
       assert (u_design.range == u_mutant.range);
-      assert (!u_design.interval_trial && !u_mutant.interval_trial);
-      assert (!u_design.trial_open && !u_mutant.trial_open);
+      assert (u_design.trial_range == u_mutant.trial_range);
+      assert (u_design.trial_open == u_mutant.trial_open);
+      assert (u_design.trial_end == u_mutant.trial_end);
+      assert (u_design.trial_shifts == u_mutant.trial_shifts);
+      assert (u_design.trial_bound == u_mutant.trial_bound);
       assert (u_design.resolve_valid == u_mutant.resolve_valid);
       if (u_design.resolve_valid) begin
         assert (u_design.resolve_start == u_mutant.resolve_start);
@@ -198,7 +218,8 @@ module pav_ec_cabac_arith_miter
         assert (!interval_coding);
       end
       if (start_taken && !start_done) begin
-        assert (u_design.interval_valid && (u_design.interval_kind == BIN_START));
+        assert (u_design.interval_valid && !u_design.interval_trial &&
+                (u_design.interval_kind == BIN_START));
       end
       if (!start_done) begin
         assert (!resolve_coding);
@@ -209,13 +230,15 @@ module pav_ec_cabac_arith_miter
   end
 
   // ---------------------------------------------------------------------------
-  // Write commands as the output stage sees them
+  // Write commands and I_PCM verdict as the coder sees them
   // ---------------------------------------------------------------------------
 
   always_comb begin
     if (started) begin
       assert (push_a == push_b);
       assert (busy_a == busy_b);
+      assert (verdict_valid_a == verdict_valid_b);
+      assert (verdict_pcm_a == verdict_pcm_b);
       if (push_a) begin
         assert (is_element_a == is_element_b);
         if (is_element_a) begin

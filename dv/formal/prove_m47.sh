@@ -7,15 +7,17 @@
 # Usage: prove_m47.sh
 # Applies row M47 of the mutant table to a copy of the CABAC interval and
 # resolution stages, builds a miter of the design and the copy with shared
-# inputs, and proves with SymbiYosys that the write commands are equal. The
-# only assumption is the bin order: after a reset or a clear, BIN_START comes
-# ahead of any decision, bypass or terminate bin. Prints PASS or FAIL and
+# inputs, trial bins and the I_PCM limit included, and proves with SymbiYosys
+# that the write commands, the verdict and the busy flag are equal. The
+# assumptions are the bin order of the binarizer, which the miter states.
+# MUTANT_TABLE and PROOF_WORK point to a scratch table and work folder, to
+# show on a scratch row that the proof can fail. Prints PASS or FAIL and
 # exits 0 only on PASS.
 
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
-work=$root/build/formal/m47
-table=$root/dv/mutants/table.tsv
+work=${PROOF_WORK:-$root/build/formal/m47}
+table=${MUTANT_TABLE:-$root/dv/mutants/table.tsv}
 mode=${PROOF_MODE:-prove}
 depth=${PROOF_DEPTH:-8}
 
