@@ -44,7 +44,6 @@ rm -rf "$copy"
 mkdir -p "$copy/build"
 (cd "$root" && tar --exclude=./build --exclude=./.git -cf - .) | tar -C "$copy" -xf -
 
-result=
 if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
@@ -55,7 +54,9 @@ text[line - 1] = text[line - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(text))
 PY
 then
-  result=line-gone
+  outcome failed line-gone
+  echo "FAIL mutant $id ($unit $class): the old text is not on line $line of $file"
+  exit 1
 fi
 
 # A row with a proof runs the proof first, and its test only when the proof
@@ -66,9 +67,8 @@ proof_failed=0
 if [ -f "$proofs" ] && grep -q -P "^$id\t" "$proofs"; then
   target=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$proofs")
 fi
-if [ -n "$target" ] && [ "$result" != line-gone ]; then
+if [ -n "$target" ]; then
   if make -C "$root" "$target" > "$work/$id.proof.log" 2>&1; then
-    echo proven > "$work/$id.result"
     outcome proven "$target"
     rm -rf "$copy"
     echo "PASS mutant $id ($unit $class): proven equivalent by make $target, test not run"
@@ -77,34 +77,31 @@ if [ -n "$target" ] && [ "$result" != line-gone ]; then
   proof_failed=1
 fi
 
-if [ "$result" != line-gone ]; then
-  log=$copy/run.log
-  timeout "${MUTANT_TIMEOUT:-1200}" make -C "$copy" "$test" > "$log" 2>&1
-  code=$?
-  if grep -q -E '^FAIL |Assertion failed|watchdog' "$log"; then
-    result=killed
-  elif [ $code -eq 124 ]; then
-    result=timeout
-  elif [ $code -eq 0 ]; then
-    result=survived
-    # A further test of the row runs only on a survivor
-    further=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$root/dv/mutants/further.tsv" 2>/dev/null)
-    if [ -n "$further" ]; then
-      timeout "${MUTANT_TIMEOUT:-1200}" make -C "$copy" "$further" > "$copy/further.log" 2>&1
-      if grep -q -E '^FAIL |Assertion failed|watchdog' "$copy/further.log"; then
-        result=killed
-        test=$further
-        outcome killed-further "$further"
-      fi
+log=$copy/run.log
+timeout "${MUTANT_TIMEOUT:-1200}" make -C "$copy" "$test" > "$log" 2>&1
+code=$?
+if grep -q -E '^FAIL |Assertion failed|watchdog' "$log"; then
+  result=killed
+elif [ $code -eq 124 ]; then
+  result=timeout
+elif [ $code -eq 0 ]; then
+  result=survived
+  # A further test of the row runs only on a survivor
+  further=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$root/dv/mutants/further.tsv" 2>/dev/null)
+  if [ -n "$further" ]; then
+    timeout "${MUTANT_TIMEOUT:-1200}" make -C "$copy" "$further" > "$copy/further.log" 2>&1
+    if grep -q -E '^FAIL |Assertion failed|watchdog' "$copy/further.log"; then
+      result=killed
+      test=$further
+      outcome killed-further "$further"
     fi
-  elif ! grep -q -E '^(PASS|FAIL) ' "$log" && grep -q -E '%Error|error:' "$log"; then
-    result=build-error
-  else
-    result=error
   fi
+elif ! grep -q -E '^(PASS|FAIL) ' "$log" && grep -q -E '%Error|error:' "$log"; then
+  result=build-error
+else
+  result=error
 fi
 
-echo "$result" > "$work/$id.result"
 if [ "$result" = killed ]; then
   [ -f "$work/$id.outcome" ] || outcome killed "$test"
   rm -rf "$copy"
