@@ -1557,15 +1557,24 @@ induction step, and PDR proofs have none.
 ====== ========== ======================== ============== ========================
 Row    Target     Module                   Kind           Assumptions
 ====== ========== ======================== ============== ========================
+M04    prove-m04  ``pav_axi_rd``           miter, 4       reset in the first
+                                                          cycle, one power-up
+                                                          state but for the read
+                                                          data register
+M15    prove-m15  ``pav_md_decide``        EQY, 4         none
 M30    prove-m30  ``pav_tq_record``        miter, 24      no macroblock between a
                                                           reset and the first
                                                           frame start
 M35    prove-m35  ``median`` of            miter, no      none
                   ``pav_fme_pkg``          state
 M37    prove-m37  ``pav_fme_select``       EQY, 4         none
-M47    prove-m47  ``pav_ec_cabac_arith``   miter, 8       BIN_START ahead of every
-                                                          coded bin after a reset
-                                                          or clear
+M47    prove-m47  ``pav_ec_cabac_arith``   miter, 8       BIN_START outside a
+                                                          trial ahead of every
+                                                          coded bin outside a
+                                                          trial after a reset or
+                                                          clear, BIN_TRIAL marked
+                                                          as a trial, bin kinds
+                                                          of the enumeration
 M71    prove-m71  ``pav_intra4``           EQY, 4         none
 M78    prove-m78  ``pav_tq_modes``         EQY, 4         line buffer on the unit
                                                           clock
@@ -1581,10 +1590,12 @@ M95    prove-m95  element path of          miter, 3       reset in the first
                                                           state but for the
                                                           changed values
 M102   prove-m102 ``pav_tq_quant``         EQY, 4         none
+M248   prove-m248 ``pav_ec_pack``          EQY, 4         none
 ====== ========== ======================== ============== ========================
 
 The EQY proofs of M71, M78 and M102 map memories and ROMs to flip-flops and
-logic on both sides. The proof of M37 merges the row counter into the
+logic on both sides, and the proof of M15 reads the unchanged cost stage of
+mode decision as a black box. The proof of M37 merges the row counter into the
 partition that loads the row sums, so that the induction sees the counter's
 range, and the proof of M71 reads the unchanged mode and reconstruction
 stages of the intra 4x4 search as black boxes, whose inputs are compared and
@@ -1595,6 +1606,18 @@ element of length 0, while its script checks that the row changes only such
 a value and that nothing else reads the changed element. Both miters fail
 when their assumption is weakened (an abort gap of one cycle, a free value
 of raw elements of length 8).
+
+The miter of M04 compares every output of the read engine in every cycle but
+the read data, which the fault also loads while no beat is taken. The read
+data is compared in every cycle after a taken beat, the only cycles in which
+the beat valid output can be set, and the script checks on the RTL text that
+the read data reaches only the read clients, each of which samples it only
+under its valid. The miter of M47 leaves the trial input and the I_PCM limit
+free and compares the verdict outputs and the trial state as well. Its bin
+order assumption is that of the binarizer, which sends the slice start
+outside a trial before any coded bin outside a trial, and is not itself
+proved. A trial start counted as the slice start lets the fault reach a
+write, so that assumption is needed.
 
 In ``make mutants`` a row with a proof runs its proof first and its test only
 when the proof does not pass. M24 is killed by the mode scoring case of
