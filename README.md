@@ -71,7 +71,8 @@ and top-level tests listed in
 assertions on), `elab` (the synthesis tool's elaboration with no latch, loop,
 undriven or multiply driven net), `coverage` (line, branch and cover point
 coverage of the runs of `make test`), `mutants` (deliberate one-line faults
-that the unit tests must catch, listed in `dv/mutants/table.tsv`) and
+that the unit tests must catch, listed in `dv/mutants/table.tsv`, every row
+of which runs, with the count of each outcome printed at the end) and
 `formal`. `.ci/run`
 installs the Debian packages it needs (a C++ compiler, ccache, Python with
 NumPy, ffmpeg) and calls `make check` with one job per core, `--keep-going`
@@ -453,24 +454,32 @@ Each line gives an open point and its reason.
     test the first stage of the next frame starts 14 cycles after an abort at
     the earliest, so the assertion of the 11 quiet cycles after an abort was
     only seen evaluated.
-20. Deliberate test bugs M30, M35, M37, M47, M71, M78, M81, M83, M89, M95
-    and M102 of `dv/mutants/table.tsv` survive their unit tests and are
-    proved equivalent to the design by the make targets listed with their
-    methods and assumptions in `dv/mutants/proofs.tsv` (`make prove-m37` and
-    the like). M81 is equivalent only under the abort gap of pipeline control
-    that the proof `ctrl_abort` of `make formal` shows, and its proof takes
-    the decision stage's use of the costs from a model of that stage. M95 is
-    proved on the entropy coder's element path, which the proof checks is the
-    only reader of the changed element. The proof of M47 ties the trial
-    input of the CABAC coder to 0, so it does not cover trial bins. M50
-    survives `make test-ec-cabac`, which reads a bit past the end of a vector
-    as 0, and is killed by the four-state run `make test-4state-ec-cabac`
-    that `dv/mutants/further.tsv` names for it.
-21. Deliberate test bug M248 survives `make test-ec`: it reads a field with
-    `$unsigned` where the design has `$signed`, but the field is assigned to
-    a signed signal of the same width, so it looks equivalent by reading. No
-    proof has been run, and it stays in `dv/mutants/known.tsv`. Both waivers
-    of the mutant table are used (M04, M15).
+20. Deliberate test bugs M04, M15, M30, M35, M37, M47, M71, M78, M81, M83,
+    M89, M95, M102 and M248 of `dv/mutants/table.tsv` survive their unit
+    tests and are proved equivalent to the design by the make targets
+    listed with their methods and assumptions in `dv/mutants/proofs.tsv`
+    (`make prove-m04` and the like). Five proofs rest on facts that they
+    assume and do not prove themselves. M81 holds only under the abort gap
+    of pipeline control that the proof `ctrl_abort` of `make formal` shows,
+    and takes the decision stage's use of the costs from a model of that
+    stage. M47 assumes the bin order of the CABAC binarizer, whose slice
+    start comes outside a trial ahead of every coded bin, and M30 that no
+    macroblock starts between a reset and the first frame start. The scripts
+    of M04 and M95 check on the RTL text that the changed value reaches only
+    readers that ignore it (read clients that sample the read data only
+    under its valid, and the walk job of the entropy coder). M50 survives
+    `make test-ec-cabac`, which reads a bit past the end of a vector as 0,
+    and is killed by the four-state run `make test-4state-ec-cabac` that
+    `dv/mutants/further.tsv` names for it. No row is waived or listed as a
+    known survivor.
+21. Rows M14 and M17 of the mutant table were left on neighbouring lines
+    when merges moved their drawn lines, M19 left with its file, and M21
+    did not build. M270, M271 and M272 put the original faults of M14, M17
+    and M19 back on the lines that now do those jobs, and all three are
+    killed. The outcome of M19 before its file was removed was not recorded,
+    and the draw of M32 to M37 has no M36 and no record of why.
+    `dv/mutants/README.rst` lists these rows, the renumbering at merges and
+    the 35 rows that were written by hand rather than drawn.
 22. The sequence, intra 4x4, CABAC, I_PCM and rate groups of the top level
     run at seed 1 in `make check`. The I_PCM group also passed at seeds 2
     and 3 outside it.
