@@ -9,10 +9,11 @@
 # Applies row ID of the mutant table to a copy of its file and proves with EQY
 # that module TOP read from FILE... (paths from the repository root, the row's
 # file among them) is equivalent to the same module read with the copy. Every
-# partition is proved by temporal induction, first with the SAT solver of
-# Yosys and then with SymbiYosys for any partition left, so the result is
+# partition is proved by temporal induction with SymbiYosys, so the result is
 # unbounded. An x that the copy produces, such as a read past the end of a
-# vector, is taken as any value.
+# vector, is taken as any value. The sat strategy of EQY is not used, because
+# its fixed options leave no trace longer than one step and let it pass
+# partitions whose registers differ.
 #
 # A signal given with --nomatch is not taken as a cut point, so the partition
 # that reads it also holds its logic and state. --merge joins the partitions
@@ -148,10 +149,6 @@ gate+=(${stubs[@]+"${stubs[@]}"})
     done
     echo
   fi
-  echo "[strategy sat]"
-  echo "use sat"
-  echo "depth $depth"
-  echo
   echo "[strategy sby]"
   echo "use sby"
   echo "depth $depth"
