@@ -96,8 +96,13 @@ sources=(
 } > "$work/m95.sby"
 
 if (cd "$work" && sby -f m95.sby > sby.log 2>&1) && grep -q "DONE (PASS" "$work/sby.log"; then
-  echo "PASS prove-m95: M95 is equivalent ($mode, depth $depth)"
-  exit 0
+  # A bounded mode such as bmc is only a search, so it never counts as a proof
+  if [ "$mode" = prove ]; then
+    echo "PASS prove-m95: M95 is equivalent ($mode, depth $depth)"
+    exit 0
+  fi
+  echo "FAIL prove-m95: mode $mode found no difference to depth $depth, which is no proof"
+  exit 1
 fi
 tail -20 "$work/sby.log"
 echo "FAIL prove-m95: see $work/sby.log"
