@@ -1564,7 +1564,9 @@ M04    prove-m04  ``pav_axi_rd``           miter, 4       reset in the first
 M15    prove-m15  ``pav_md_decide``        EQY, 4         none
 M30    prove-m30  ``pav_tq_record``        miter, 24      no macroblock between a
                                                           reset and the first
-                                                          frame start
+                                                          frame start, I_PCM
+                                                          source rows in order,
+                                                          one power-up state
 M35    prove-m35  ``median`` of            miter, no      none
                   ``pav_fme_pkg``          state
 M37    prove-m37  ``pav_fme_select``       EQY, 4         none
@@ -1625,8 +1627,17 @@ when the proof does not pass. M24 is killed by the mode scoring case of
 Verilator reads as 0, and is killed by its further test in
 ``dv/mutants/further.tsv``, the four-state run ``make test-4state-ec-cabac``
 with the coder in two states from drawn values, which draws that bit as
-well. The rows M24, M37, M50, M78, M81, M95 and M102 were run with
-``dv/mutants/run.sh`` and pass, and ``make mutant-M50`` passes with its
-prerequisites. On the tree merged with the frame bit limit and the column
-refresh, ``make prove-m71``, ``prove-m81`` and ``prove-m95`` were repeated
-and pass. A full ``make mutants`` was not run after these changes.
+well.
+
+Each proof target was also run on a copy of the table whose row puts a
+fault that is not equivalent on a line of the module the proof covers, and
+each of these runs failed. Two partitioned proofs (M71 and M102) first passed
+their faults, because the sat strategy of EQY, which then ran ahead of
+SymbiYosys, finds no trace longer than one step, so every partition is now
+proved by SymbiYosys alone. The miter scripts report a run in any mode but
+``prove`` as a failure. The fault run against the M81 miter failed only in
+its induction step, because the base case of depth 8 does not leave the
+reset of 16 cycles, and a bounded run of depth 40 reaches its counterexample
+at step 22. The model of the decision sequence in the M81 miter and the copy
+of the element path in the M95 miter are written by hand, and nothing checks
+them against ``pav_md_decide`` and ``pav_ec``.

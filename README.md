@@ -464,10 +464,13 @@ Each line gives an open point and its reason.
     and takes the decision stage's use of the costs from a model of that
     stage. M47 assumes the bin order of the CABAC binarizer, whose slice
     start comes outside a trial ahead of every coded bin, and M30 that no
-    macroblock starts between a reset and the first frame start. The scripts
+    macroblock starts between a reset and the first frame start and that
+    I_PCM source rows return in the order of their requests. The scripts
     of M04 and M95 check on the RTL text that the changed value reaches only
     readers that ignore it (read clients that sample the read data only
-    under its valid, and the walk job of the entropy coder). M50 survives
+    under its valid, and the walk job of the entropy coder), and the miters
+    of M81 and M95 hold hand-written copies of the decision sequence and of
+    the element path that nothing checks against the RTL. M50 survives
     `make test-ec-cabac`, which reads a bit past the end of a vector as 0,
     and is killed by the four-state run `make test-4state-ec-cabac` that
     `dv/mutants/further.tsv` names for it. No row is waived or listed as a
@@ -476,8 +479,11 @@ Each line gives an open point and its reason.
     when merges moved their drawn lines, M19 left with its file, and M21
     did not build. M270, M271 and M272 put the original faults of M14, M17
     and M19 back on the lines that now do those jobs, and all three are
-    killed. The outcome of M19 before its file was removed was not recorded,
-    and the draw of M32 to M37 has no M36 and no record of why.
+    killed. The outcome of M19 before its file was removed was not recorded.
+    The draw of M32 to M37 has no M36 and no record of why, and no seed
+    tried reproduces its rows with `draw.sh` (seed tq-length gives the
+    control rows M32 to M34 but other data rows), nor the eight rows that
+    were drawn with seed 7301, nor M31, whose seed was not recorded.
     `dv/mutants/README.rst` lists these rows, the renumbering at merges and
     the 35 rows that were written by hand rather than drawn.
 22. The sequence, intra 4x4, CABAC, I_PCM and rate groups of the top level
