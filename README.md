@@ -322,7 +322,8 @@ per unit in `tools/README.rst`.
 | One-second CBR windows from picture 10 on, design, CABAC, 128x96 pan at 100 kbit/s and 10 pictures per second | ±5% | -2.53% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rc-group` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | +2.07% worst (CAVLC), -3.12% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
 | Formal proofs | every proof passes | 7 of 7 pass, 5 unbounded (k-induction or PDR) and 2 bounded (depths in the test plan) | `make formal` |
-| Wall time of `make check` from a clean clone, 8 cores | 10 minutes for lint, test and elab, half an hour with coverage, formal and mutants | 28 min 9 s for `.ci/run` on a clean clone with an empty compiler cache and an empty HOME, its package step included with the packages already present, on a machine that also ran layout and power runs (lint on 4 builds, test with 28 targets, elab on 4 builds, coverage, 137 mutant rows, 7 proofs). The half-hour aim is met, and the ten-minute aim for lint, test and elab is missed (known issues) | `.ci/run` |
+| Mutant rows killed by their tests or proved equivalent | every row, at most two waived | 140 rows: 125 killed by their tests, 1 by its further test (M50), 14 proved equivalent, none waived, none known | `make mutants` |
+| Wall time of `make check` from a clean clone, 8 cores | 10 minutes for lint, test and elab, half an hour with coverage, formal and mutants | 21 min 31 s for `.ci/run` on a clean clone with an empty compiler cache and an empty HOME, its package step included with the packages already present (lint on 4 builds, test with 28 targets, elab on 4 builds, coverage, 140 mutant rows with 14 proofs, 7 formal proofs). The half-hour aim is met, and the ten-minute aim for lint, test and elab is missed (known issues) | `.ci/run` |
 
 ## Known issues
 
@@ -494,7 +495,7 @@ Each line gives an open point and its reason.
     rates near 2^32, so its one-macroblock pictures use a fixed
     configuration. `make test-4state-top` was not run after the testbench
     builds gained the coverage options.
-24. `make check` from a clean clone takes 28 min 9 s on 8 cores
+24. `make check` from a clean clone takes 21 min 31 s on 8 cores
     (`.ci/run`), against the aim of ten minutes for lint, test and elab. The
     top-level groups take most of it, among them the acceptance case of 60
     pictures and `make test-top-measure`, which run about ten minutes each.
