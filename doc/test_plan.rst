@@ -1442,8 +1442,8 @@ an earlier run.
 ----------
 
 ``make formal`` runs every SymbiYosys file of ``dv/formal`` with the yices
-solver, at small parameter sizes, for the properties that simulation misses
-most easily. The proof of a property set binds a property module into the
+solver (``ctrl_abort`` with PDR), at small parameter sizes, for the
+properties that simulation misses most easily. The proof of a property set binds a property module into the
 design module. Its properties are immediate assertions or clocked assertions
 of one expression, as the proof flow takes them. The proofs are given in the
 following table.
@@ -1541,18 +1541,21 @@ checked.
 ----------------------
 
 A deliberate test bug that survives its unit test is either given a new test
-or proved equivalent to the design. Each proof applies the row of the mutant
-table to a copy of its file, so the product RTL is never changed. A miter
-proof (SymbiYosys, k-induction) instantiates the module holding the line and
-its mutant copy with shared inputs. A partitioned proof (EQY) matches the
-two designs by name and proves every partition by k-induction. A value that
-the mutant reads past the end of a vector is left as x and made a free value
-before any optimization, so the proof holds for every value that synthesis
-could give it. ``make mutants`` counts a row of ``dv/mutants/proofs.tsv`` as
+or proved equivalent to the design. Each proof but that of M95 applies the
+row of the mutant table to a copy of its file, so the product RTL is never
+changed. A miter proof (SymbiYosys, k-induction) instantiates the module
+holding the line and its mutant copy with shared inputs. A partitioned proof
+(EQY) matches the two designs by name and proves every partition by
+k-induction. A value that the mutant reads past the end of a vector stays x
+while the designs are prepared, whose optimizations keep undefined values,
+and is then made a free value, so the proof holds for every value that
+synthesis could give it. The script of M95 checks that the row changes only
+the value of a raw element of length 0 and proves a copy of the element path
+in which such values are free. ``make mutants`` counts a row of ``dv/mutants/proofs.tsv`` as
 equivalent only when its target passes.
 
 The proofs are given in the following table. The depth is that of the
-induction step, and PDR proofs have none.
+induction step.
 
 ====== ========== ======================== ============== ========================
 Row    Target     Module                   Kind           Assumptions
@@ -1562,15 +1565,20 @@ M04    prove-m04  ``pav_axi_rd``           miter, 4       reset in the first
                                                           state but for the read
                                                           data register
 M15    prove-m15  ``pav_md_decide``        EQY, 4         none
-M30    prove-m30  ``pav_tq_record``        miter, 24      no macroblock between a
-                                                          reset and the first
-                                                          frame start, I_PCM
-                                                          source rows in order,
-                                                          one power-up state
+M30    prove-m30  ``pav_tq_record``        miter, 24      reset in the first
+                                                          cycle, no macroblock
+                                                          between a reset and
+                                                          the first frame start,
+                                                          at most 24 I_PCM
+                                                          source rows, each in
+                                                          order, one power-up
+                                                          state
 M35    prove-m35  ``median`` of            miter, no      none
                   ``pav_fme_pkg``          state
 M37    prove-m37  ``pav_fme_select``       EQY, 4         none
-M47    prove-m47  ``pav_ec_cabac_arith``   miter, 8       BIN_START outside a
+M47    prove-m47  ``pav_ec_cabac_arith``   miter, 8       reset in the first
+                                                          cycle, BIN_START
+                                                          outside a
                                                           trial ahead of every
                                                           coded bin outside a
                                                           trial after a reset or
@@ -1631,7 +1639,9 @@ well.
 
 Each proof target was also run on a copy of the table whose row puts a
 fault that is not equivalent on a line of the module the proof covers, and
-each of these runs failed. Two partitioned proofs (M71 and M102) first passed
+each of these runs failed. For M95 the script's text check stops such a row,
+so its miter was also run with the value of raw elements of length 8 left
+free, and failed. Two partitioned proofs (M71 and M102) first passed
 their faults, because the sat strategy of EQY, which then ran ahead of
 SymbiYosys, finds no trace longer than one step, so every partition is now
 proved by SymbiYosys alone. The miter scripts report a run in any mode but

@@ -132,8 +132,13 @@ sources=(
 } > "$work/m04.sby"
 
 if (cd "$work" && sby -f m04.sby > sby.log 2>&1) && grep -q "DONE (PASS" "$work/sby.log"; then
-  echo "PASS prove-m04: M04 is equivalent ($mode, depth $depth)"
-  exit 0
+  # A bounded mode such as bmc is only a search, so it never counts as a proof
+  if [ "$mode" = prove ]; then
+    echo "PASS prove-m04: M04 is equivalent ($mode, depth $depth)"
+    exit 0
+  fi
+  echo "FAIL prove-m04: mode $mode found no difference to depth $depth, which is no proof"
+  exit 1
 fi
 tail -20 "$work/sby.log"
 echo "FAIL prove-m04: see $work/sby.log"

@@ -7,9 +7,11 @@
 # Usage: prove_m30.sh
 # Applies row M30 of the mutant table to a copy of its file, builds a miter of
 # the design's record path and the copy with shared inputs, and proves with
-# SymbiYosys that every output the other units read is equal. The only
-# assumption is the pipeline's start order: no macroblock between a reset and
-# the first frame start. Prints PASS or FAIL and exits 0 only on PASS.
+# SymbiYosys that every output the other units read is equal. The miter
+# assumes a reset in the first cycle, no macroblock between a reset and the
+# first frame start, at most 24 I_PCM source rows per macroblock, each
+# response in the order of its request, and one power-up state of both
+# copies. Prints PASS or FAIL and exits 0 only on PASS.
 
 set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)

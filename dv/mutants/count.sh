@@ -6,8 +6,8 @@
 #
 # Usage: count.sh ID...
 # Reads build/mutants/ID.outcome of every row given, prints one line per
-# outcome kind and fails when a row failed, has no outcome or when the table
-# holds an id twice.
+# outcome kind and fails when a row failed or has no outcome, when the table
+# holds an id twice or when more than two rows are waived.
 
 set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -17,6 +17,12 @@ status=0
 duplicates=$(tail -n +2 "$root/dv/mutants/table.tsv" | cut -f1 | sort | uniq -d | tr '\n' ' ')
 if [ -n "$duplicates" ]; then
   echo "FAIL mutants: ids held twice in the table: $duplicates"
+  status=1
+fi
+
+waived=$(tail -n +2 "$root/dv/mutants/waivers.tsv" | grep -c .)
+if [ "$waived" -gt 2 ]; then
+  echo "FAIL mutants: $waived waivers, at most 2 are allowed"
   status=1
 fi
 

@@ -89,8 +89,8 @@ for spec in "$@"; do
       applicable=()
       for pair in "${operators[@]}"; do
         [[ "$text" == *"${pair%%->*}"* ]] || continue
-        # A lone ! or ~ only, never the one of != or ~^
-        [[ "${pair%%->*}" == "!" ]] && ! grep -q -E '![^=]' <<< "$text" && continue
+        # The run removes the first ! of the line, which must not be that of a !=
+        [[ "${pair%%->*}" == "!" ]] && ! grep -q -E '^[^!]*![^=]' <<< "$text" && continue
         applicable+=("$pair")
       done
       [ ${#applicable[@]} -gt 0 ] || continue

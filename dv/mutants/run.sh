@@ -8,8 +8,8 @@
 # MUTANT_TIMEOUT sets the wall-clock limit of the build and test in seconds
 # (1200 when unset) for a machine under load.
 # The row is killed when its test reports FAIL or a failed assertion, the
-# cycle watchdog included. A build error, a crash and a wall-clock time-out
-# are recorded but are no kill. The outcome goes to build/mutants/ID.outcome
+# cycle watchdog included. A build error and a wall-clock time-out are no
+# kill, and no waiver or known entry passes them. The outcome goes to build/mutants/ID.outcome
 # for count.sh. Exits 0 for a killed, proven, waived or known row.
 
 set -uo pipefail
@@ -108,7 +108,7 @@ if [ "$result" = killed ]; then
   echo "PASS mutant $id ($unit $class): killed by $test"
   exit 0
 fi
-if [ -f "$waivers" ] && grep -q -P "^$id\t" "$waivers"; then
+if [ "$result" = survived ] && [ -f "$waivers" ] && grep -q -P "^$id\t" "$waivers"; then
   outcome waived "$result"
   echo "PASS mutant $id ($unit $class): $result, waived"
   exit 0
@@ -124,7 +124,7 @@ if [ -n "$target" ]; then
   exit 1
 fi
 known=$root/dv/mutants/known.tsv
-if [ -f "$known" ] && grep -q -P "^$id\t" "$known"; then
+if [ "$result" = survived ] && [ -f "$known" ] && grep -q -P "^$id\t" "$known"; then
   outcome known "$result"
   echo "KNOWN mutant $id ($unit $class): $result under $test, listed as a known issue"
   exit 0

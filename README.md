@@ -71,8 +71,9 @@ and top-level tests listed in
 assertions on), `elab` (the synthesis tool's elaboration with no latch, loop,
 undriven or multiply driven net), `coverage` (line, branch and cover point
 coverage of the runs of `make test`), `mutants` (deliberate one-line faults
-that the unit tests must catch, listed in `dv/mutants/table.tsv`, every row
-of which runs, with the count of each outcome printed at the end) and
+listed in `dv/mutants/table.tsv`, each of which its test must catch or a
+proof must show equivalent to the design, every row of which runs, with the
+count of each outcome printed at the end) and
 `formal`. `.ci/run`
 installs the Debian packages it needs (a C++ compiler, ccache, Python with
 NumPy, ffmpeg) and calls `make check` with one job per core, `--keep-going`
@@ -459,14 +460,15 @@ Each line gives an open point and its reason.
     M89, M95, M102 and M248 of `dv/mutants/table.tsv` survive their unit
     tests and are proved equivalent to the design by the make targets
     listed with their methods and assumptions in `dv/mutants/proofs.tsv`
-    (`make prove-m04` and the like). Five proofs rest on facts that they
+    (`make prove-m04` and the like). Six proofs rest on facts that they
     assume and do not prove themselves. M81 holds only under the abort gap
     of pipeline control that the proof `ctrl_abort` of `make formal` shows,
     and takes the decision stage's use of the costs from a model of that
     stage. M47 assumes the bin order of the CABAC binarizer, whose slice
-    start comes outside a trial ahead of every coded bin, and M30 that no
+    start comes outside a trial ahead of every coded bin, M30 that no
     macroblock starts between a reset and the first frame start and that
-    I_PCM source rows return in the order of their requests. The scripts
+    I_PCM source rows return in the order of their requests, and M78 that
+    the line buffer of the mode buffer runs on the unit clock. The scripts
     of M04 and M95 check on the RTL text that the changed value reaches only
     readers that ignore it (read clients that sample the read data only
     under its valid, and the walk job of the entropy coder), and the miters
@@ -476,15 +478,16 @@ Each line gives an open point and its reason.
     and is killed by the four-state run `make test-4state-ec-cabac` that
     `dv/mutants/further.tsv` names for it. No row is waived or listed as a
     known survivor.
-21. Rows M14 and M17 of the mutant table were left on neighbouring lines
-    when merges moved their drawn lines, M19 left with its file, and M21
+21. Rows M14 and M17 of the mutant table were left on other lines when
+    merges moved their drawn lines, M19 left with its file, and M21
     did not build. M270, M271 and M272 put the original faults of M14, M17
     and M19 back on the lines that now do those jobs, and all three are
     killed. The outcome of M19 before its file was removed was not recorded.
-    The draw of M32 to M37 has no M36 and no record of why, and no seed
-    tried reproduces its rows with `draw.sh` (seed tq-length gives the
-    control rows M32 to M34 but other data rows), nor the eight rows that
-    were drawn with seed 7301, nor M31, whose seed was not recorded.
+    The draw of the transform's length estimate gave rows that are M38 to
+    M42 today and left a gap in its ids, with no record of why. No seed
+    tried reproduces that draw with `draw.sh` (seed tq-length gives its
+    control rows M38 to M40 but other data rows), nor the eight CABAC coder
+    rows drawn with seed 7301, nor M31, whose seed was not recorded.
     `dv/mutants/README.rst` lists these rows, the renumbering at merges and
     the 35 rows that were written by hand rather than drawn.
 22. The sequence, intra 4x4, CABAC, I_PCM and rate groups of the top level
