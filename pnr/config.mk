@@ -60,9 +60,12 @@ export TNS_END_PERCENT   = 100
 export CORE_UTILIZATION ?= 40
 
 # The mode decision unit has 3,247 port bits on 11,000 cells, so its die is
-# sized for the ports rather than for the cells
+# sized for the ports rather than for the cells. Its macros stand in one row at
+# the top core edge (macros.tcl), and its ports take the other three edges and
+# the top corners.
 ifeq ($(PNR_UNIT),md)
 export CORE_UTILIZATION = 10
+export PLACE_PINS_ARGS  =
 endif
 export PLACE_DENSITY    ?= 0.60
 export PDN_TCL           = $(PNR_DIR)/pdn.tcl

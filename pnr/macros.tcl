@@ -46,6 +46,48 @@ set row_pitch [[$row getSite] getHeight]
 set site_step [[$row getSite] getWidth]
 
 # -----------------------------------------------------------------------------
+# Mode decision row
+# -----------------------------------------------------------------------------
+
+# The mode decision unit has more ports than the top and bottom edges beside
+# two columns can take, and the nets of ports under a column did not fit
+# through the channel below its macro (GRT-0116). Its macros stand in one row,
+# centered at the top core edge with their bottom-edge pins facing the cells,
+# so that the other three edges and the top corners take the ports.
+
+if {[env_var_equals DESIGN_NICKNAME md]} {
+  set row_macros {}
+  foreach inst [$block getInsts] {
+    if {[[$inst getMaster] isBlock]} {
+      lappend row_macros $inst
+    }
+  }
+  set row_macros [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $row_macros]
+
+  set row_width [expr {-$macro_gap}]
+  foreach inst $row_macros {
+    set row_width [expr {$row_width + [[$inst getMaster] getWidth] + $macro_gap}]
+  }
+  if {$row_width > $core_right - $core_left} {
+    error "the macro row is wider than the core"
+  }
+
+  set x [expr {$core_left + ($core_right - $core_left - $row_width) / 2}]
+  set x [expr {$x - ($x - $core_left) % $site_step}]
+  foreach inst $row_macros {
+    set master [$inst getMaster]
+    set y [expr {$core_top - [$master getHeight]}]
+    set y [expr {$y - ($y - $core_bottom) % $row_pitch}]
+    place_macro -macro_name [$inst getName] \
+      -location [list [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]] \
+      -orientation R0
+    set x [expr {$x + [$master getWidth] + $macro_gap}]
+    set x [expr {$x + ($site_step - ($x - $core_left) % $site_step) % $site_step}]
+  }
+  return
+}
+
+# -----------------------------------------------------------------------------
 # Columns
 # -----------------------------------------------------------------------------
 

@@ -37,6 +37,17 @@ foreach range [lsort -real -index 0 $excluded] {
   }
 }
 
+# The mode decision unit has its macros in one row at the top core edge, so
+# only the part of the top edge over that row is left without ports
+if {[env_var_equals DESIGN_NICKNAME md]} {
+  set pin_args [env_var_or_empty PLACE_PINS_ARGS]
+  foreach range $merged {
+    lappend pin_args -exclude top:[format "%.2f-%.2f" {*}$range]
+  }
+  set ::env(PLACE_PINS_ARGS) $pin_args
+  return
+}
+
 set pin_args [env_var_or_empty PLACE_PINS_ARGS]
 set free_length [expr {2.0 * [$die dx] / $dbu}]
 set column_args {}
