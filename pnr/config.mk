@@ -53,6 +53,11 @@ export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT   = 100
 
+# Timing repair keeps the logic of the netlist, with no pin swaps and no
+# rebuilt cones. Rebuilt cones left the routed netlist of integer motion
+# estimation without an equivalence answer within the budget.
+export SKIP_PIN_SWAP     = 1
+
 # -----------------------------------------------------------------------------
 # Floorplan, placement and power
 # -----------------------------------------------------------------------------
