@@ -37,12 +37,12 @@ export ADDITIONAL_FAST_LIBS = $(foreach macro,$(PNR_MACROS),$(PNR_SRAM)/lib/$(ma
 export MACRO_PLACE_HALO    = 20 20
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macros.tcl
 
-# The macro columns stand at the left and right core edges, so the ports sit on
+# Macro columns stand at the left and right core edges, so the ports sit on
 # the top and bottom edges to keep their nets out of the gaps between macros
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 
-# The parts of the top and bottom edges that face a macro column are excluded
-# as well, once the macros are placed
+# Once the macros are placed, the edge parts that face a macro are excluded as
+# well, and macros in rows at the top and bottom open the side edges again
 export PRE_IO_PLACEMENT_TCL = $(PNR_DIR)/pins.tcl
 
 # -----------------------------------------------------------------------------

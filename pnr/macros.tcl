@@ -1,12 +1,10 @@
 # -----------------------------------------------------------------------------
 # macros.tcl
-# SRAM macros in two columns at the core edges
+# SRAM macros in rows or columns at the core edges
 # -----------------------------------------------------------------------------
 
-# The left column is mirrored, so that a macro with its signal pins on one
-# side edge faces the cells in the middle. The search of the macro placer ran
-# for over six minutes on one unit without a result, so the columns are
-# placed here.
+# The search of the macro placer ran for over six minutes on one unit without
+# a result, so the macros are placed here.
 
 set block [ord::get_db_block]
 set core  [$block getCoreArea]
@@ -17,7 +15,7 @@ set core_right  [$core xMax]
 set core_bottom [$core yMin]
 set core_top    [$core yMax]
 
-# Vertical gap between macros of one column
+# Gap between neighbouring macros of a row or column
 set macro_gap [expr {round(20.0 * $dbu)}]
 
 # The single-port macros carry their signal pins on the bottom edge, and the
@@ -46,8 +44,14 @@ set row_pitch [[$row getSite] getHeight]
 set site_step [[$row getSite] getWidth]
 
 # -----------------------------------------------------------------------------
-# Columns
+# Rows
 # -----------------------------------------------------------------------------
+
+# No routing layer crosses a macro from bottom to top. A macro with its signal
+# pins on the bottom edge, in a row along the top core edge (R0) or the bottom
+# edge (mirrored, MX), therefore faces the cells with its pins and needs no
+# channel. Each macro joins the row with the smaller width so far. Units whose
+# macros do not fit into the two rows take the columns below.
 
 set macros {}
 foreach inst [$block getInsts] {
@@ -56,6 +60,65 @@ foreach inst [$block getInsts] {
   }
 }
 set macros [lsort -integer -decreasing -index 1 $macros]
+
+set row_macros(top)    {}
+set row_macros(bottom) {}
+set row_width(top)     0
+set row_width(bottom)  0
+set row_height(top)    0
+set row_height(bottom) 0
+set pins_facing        1
+foreach entry $macros {
+  set inst   [lindex $entry 0]
+  set master [$inst getMaster]
+  set pins_facing [expr {$pins_facing && [pins_on_bottom $master]}]
+  set edge [expr {$row_width(top) <= $row_width(bottom) ? "top" : "bottom"}]
+  if {[llength $row_macros($edge)] > 0} {
+    incr row_width($edge) $macro_gap
+  }
+  incr row_width($edge) [$master getWidth]
+  set row_height($edge) [expr {max($row_height($edge), [$master getHeight])}]
+  lappend row_macros($edge) $inst
+}
+
+# The rows leave at least their own height of core for the cells between them
+set in_rows [expr {$pins_facing &&
+                   max($row_width(top), $row_width(bottom)) <= $core_right - $core_left &&
+                   2 * ($row_height(top) + $row_height(bottom)) <= $core_top - $core_bottom}]
+
+if {$in_rows} {
+  foreach edge {top bottom} {
+    set x [expr {$core_left + ($core_right - $core_left - $row_width($edge)) / 2}]
+    foreach inst $row_macros($edge) {
+      set master [$inst getMaster]
+      set x [expr {$x + ($site_step - ($x - $core_left) % $site_step) % $site_step}]
+      if {$edge eq "top"} {
+        set y [expr {$core_top - [$master getHeight]}]
+        set y [expr {$y - ($y - $core_bottom) % $row_pitch}]
+        set orientation R0
+      } else {
+        set y $core_bottom
+        set orientation MX
+      }
+      if {$x + [$master getWidth] > $core_right} {
+        error "macro [$inst getName] does not fit in the $edge row of the core"
+      }
+
+      place_macro -macro_name [$inst getName] \
+        -location [list [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]] \
+        -orientation $orientation
+      set x [expr {$x + [$master getWidth] + $macro_gap}]
+    }
+  }
+  return
+}
+
+# -----------------------------------------------------------------------------
+# Columns
+# -----------------------------------------------------------------------------
+
+# The left column is mirrored, so that a macro with its signal pins on one
+# side edge faces the cells in the middle.
 
 set column_top(left)  $core_bottom
 set column_top(right) $core_bottom

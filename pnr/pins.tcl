@@ -1,12 +1,7 @@
 # -----------------------------------------------------------------------------
 # pins.tcl
-# Port edges kept clear of the macro columns
+# Port edges kept clear of the macros
 # -----------------------------------------------------------------------------
-
-# Ports under or over a macro column had to run along the narrow strip between
-# the macro and the die edge, which the global router could not fit on the
-# window cache and the transform. The parts of the top and bottom edges that
-# face a macro, widened by the macro halo, are left without ports.
 
 set block [ord::get_db_block]
 set dbu   [$block getDbUnitsPerMicron]
@@ -14,6 +9,57 @@ set die   [$block getDieArea]
 
 # Macro halo of config.mk, which the flow clears before this step
 set halo 20.0
+
+# -----------------------------------------------------------------------------
+# Rows
+# -----------------------------------------------------------------------------
+
+# No routing layer crosses a macro from bottom to top, so a port over a macro
+# of the top or bottom row could reach the cells only around the row. Such
+# parts of the top and bottom edges, widened by the macro halo, are left
+# without ports, and the side edges are opened.
+
+set in_rows  0
+set row_args {}
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  set box [$inst getBBox]
+  if {[$box yMin] - [$die yMin] < 2 * $halo * $dbu} {
+    set edge bottom
+  } elseif {[$die yMax] - [$box yMax] < 2 * $halo * $dbu} {
+    set edge top
+  } else {
+    set in_rows 0
+    break
+  }
+  set in_rows 1
+  set left  [expr {max(double([$box xMin]) / $dbu - $halo, double([$die xMin]) / $dbu)}]
+  set right [expr {min(double([$box xMax]) / $dbu + $halo, double([$die xMax]) / $dbu)}]
+  lappend row_args -exclude [format "%s:%.2f-%.2f" $edge $left $right]
+}
+
+if {$in_rows} {
+  set pin_args [env_var_or_empty PLACE_PINS_ARGS]
+  foreach side {left right} {
+    set index [lsearch -exact $pin_args $side:*]
+    if {$index > 0} {
+      set pin_args [lreplace $pin_args [expr {$index - 1}] $index]
+    }
+  }
+  set ::env(PLACE_PINS_ARGS) [concat $pin_args $row_args]
+  return
+}
+
+# -----------------------------------------------------------------------------
+# Columns
+# -----------------------------------------------------------------------------
+
+# Ports under or over a macro column had to run along the narrow strip between
+# the macro and the die edge, which the global router could not fit on the
+# window cache and the transform. The parts of the top and bottom edges that
+# face a macro, widened by the macro halo, are left without ports.
 
 set excluded {}
 foreach inst [$block getInsts] {
