@@ -42,8 +42,8 @@ add_pdn_connect -grid {core} -layers {TopMetal1 TopMetal2}
 # -----------------------------------------------------------------------------
 
 # The macro supply pins are vertical Metal4 bars. The logic supply bars reach
-# only about 30 um up from the lower edge, so the Metal5 stripes keep a pitch
-# of 20 um to cross each bar at least once.
+# only about 30 um in from the pin edge, so the Metal5 stripes keep a pitch of
+# 20 um to cross each bar at least once.
 set macro_count 0
 foreach inst [[ord::get_db_block] getInsts] {
   if {[[$inst getMaster] isBlock]} {
