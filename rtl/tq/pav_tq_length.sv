@@ -65,6 +65,8 @@ module pav_tq_length
   localparam int MVD_PREFIX_MAX = 9;  // uCoff of mvd
   localparam int QP_DELTA_MAP_W = 7;  // mapped mb_qp_delta up to 52
   localparam int CABAC_HEADER_W = 11;  // 6 x 134 context-coded bins, or 8 x 75 for the vectors
+  localparam int CONTEXT_BINS_W = 8;  // up to 134 context-coded bins
+  localparam int VECTOR_BITS_W = 10;  // up to 8 x 75 for the vectors
 
   // ---------------------------------------------------------------------------
   // Exp-Golomb lengths, clause 9.1
@@ -339,7 +341,8 @@ module pav_tq_length
   end
 
   // Header bins a cycle ahead of the sum, as the fields hold from the request
-  logic [CABAC_HEADER_W-1:0] cabac_header;
+  logic [CONTEXT_BINS_W-1:0] cabac_context_bins;
+  logic [ VECTOR_BITS_W-1:0] cabac_vector_bits;
 
   always_ff @(posedge clk) begin
     logic [LENGTH_W-1:0] vector_bits;
@@ -371,10 +374,45 @@ module pav_tq_length
       context_bins = context_bins + LENGTH_W'(delta_code) + 1'b1;
     end
 
-    // Context-coded bins, then the bypass and terminate bins
-    cabac_header <= CABAC_HEADER_W'(unsigned'(LENGTH_W'(CONTEXT_BITS)) * context_bins + vector_bits +
-                                    (intra16 ? LENGTH_W'(1'b1) : '0) +
-                                    (last_mb ? unsigned'(LENGTH_W'(FLUSH_BITS)) : LENGTH_W'(1'b1)));
+    cabac_context_bins <= CONTEXT_BINS_W'(context_bins);
+    cabac_vector_bits  <= VECTOR_BITS_W'(vector_bits);
+  end
+
+  // CAVLC header fields and the selects of the sum the same way, which keeps
+  // the ports and the coded flags off the sum. Exp-Golomb lengths are held as
+  // prefix lengths, since a code is twice its prefix plus one bit long.
+  logic [         2:0] type_prefix;
+  logic [         3:0] skip_prefix;
+  logic [         6:0] mode_length;
+  logic [         2:0] cbp_prefix;
+  logic [         3:0] mvd_x_prefix   [4];
+  logic [         3:0] mvd_y_prefix   [4];
+  logic [         2:0] qp_delta_prefix;
+  logic                skip_sent;
+  logic                qp_delta_sent;
+  logic [  GROUPS-1:0] group_sent;
+  logic                cabac_select;
+
+  always_ff @(posedge clk) begin
+    type_prefix <= 3'(ue_length(type_value) >> 1);
+    skip_prefix <= 4'(ue_length(16'(skip_run)) >> 1);
+    mode_length <= intra4_mode_bits;
+    cbp_prefix  <= 3'(ue_length(16'(cbp_code)) >> 1);
+    for (int part = 0; part < 4; part++) begin
+      mvd_x_prefix[part] <= 4'(se_length(16'(mvds[part].x)) >> 1);
+      mvd_y_prefix[part] <= 4'(se_length(16'(mvds[part].y)) >> 1);
+    end
+    qp_delta_prefix <= 3'(se_length(16'(qp_delta)) >> 1);
+    skip_sent       <= p_slice;
+    qp_delta_sent   <= qp_delta_present;
+    cabac_select    <= cabac;
+
+    group_sent[GROUP_LUMA_DC] <= intra16;
+    for (int quadrant = 0; quadrant < 4; quadrant++) begin
+      group_sent[GROUP_QUADRANT0+quadrant] <= cbp_luma[quadrant];
+    end
+    group_sent[GROUP_CHROMA_DC] <= (cbp_chroma != '0);
+    group_sent[GROUP_CHROMA_AC] <= (cbp_chroma == 2'd2);
   end
 
   logic [LENGTH_W-1:0] residual_sum;
@@ -384,41 +422,27 @@ module pav_tq_length
   always_ff @(posedge clk) begin
     logic [LENGTH_W-1:0] residual;
     logic [LENGTH_W-1:0] header;
-    logic [LENGTH_W-1:0] cabac_residual;
-    residual       = '0;
-    cabac_residual = '0;
-    for (int quadrant = 0; quadrant < 4; quadrant++) begin
-      if (cbp_luma[quadrant]) begin
-        residual = residual + LENGTH_W'(group_bits[GROUP_QUADRANT0+quadrant]);
-        cabac_residual = cabac_residual + LENGTH_W'(cabac_group_bits[GROUP_QUADRANT0+quadrant]);
+    logic [CABAC_HEADER_W-1:0] cabac_header;
+    residual = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (group_sent[group]) begin
+        residual = residual +
+            LENGTH_W'(cabac_select ? cabac_group_bits[group] : group_bits[group]);
       end
     end
-    if (intra16) begin
-      residual       = residual + LENGTH_W'(group_bits[GROUP_LUMA_DC]);
-      cabac_residual = cabac_residual + LENGTH_W'(cabac_group_bits[GROUP_LUMA_DC]);
-    end
-    if (cbp_chroma != '0) begin
-      residual       = residual + LENGTH_W'(group_bits[GROUP_CHROMA_DC]);
-      cabac_residual = cabac_residual + LENGTH_W'(cabac_group_bits[GROUP_CHROMA_DC]);
-    end
-    if (cbp_chroma == 2'd2) begin
-      residual       = residual + LENGTH_W'(group_bits[GROUP_CHROMA_AC]);
-      cabac_residual = cabac_residual + LENGTH_W'(cabac_group_bits[GROUP_CHROMA_AC]);
-    end
 
-
-    header = LENGTH_W'(ue_length(type_value));
-    if (p_slice) begin
-      header = header + LENGTH_W'(ue_length(16'(skip_run)));
+    header = LENGTH_W'({type_prefix, 1'b1});
+    if (skip_sent) begin
+      header = header + LENGTH_W'({skip_prefix, 1'b1});
     end
     if (mb_type == pav_pkg::MB_I_4X4) begin
-      header = header + LENGTH_W'(intra4_mode_bits);
+      header = header + LENGTH_W'(mode_length);
     end
     if (intra16 || (mb_type == pav_pkg::MB_I_4X4)) begin
       header = header + LENGTH_W'(ue_length(16'(chroma_mode)));
     end
     if (!intra16) begin
-      header = header + LENGTH_W'(ue_length(16'(cbp_code)));
+      header = header + LENGTH_W'({cbp_prefix, 1'b1});
     end
     if (mb_type == pav_pkg::MB_P_8X8) begin
       // Four sub_mb_type ue(0)
@@ -426,16 +450,22 @@ module pav_tq_length
     end
     for (int part = 0; part < 4; part++) begin
       if (unsigned'(3'(part)) < partitions) begin
-        header = header + LENGTH_W'(se_length(16'(mvds[part].x))) +
-            LENGTH_W'(se_length(16'(mvds[part].y)));
+        header = header + LENGTH_W'({mvd_x_prefix[part], 1'b1}) +
+            LENGTH_W'({mvd_y_prefix[part], 1'b1});
       end
     end
-    if (qp_delta_present) begin
-      header = header + LENGTH_W'(se_length(16'(qp_delta)));
+    if (qp_delta_sent) begin
+      header = header + LENGTH_W'({qp_delta_prefix, 1'b1});
     end
 
-    residual_sum <= cabac ? cabac_residual : residual;
-    header_sum   <= cabac ? LENGTH_W'(cabac_header) : header;
+    // Context-coded bins, then the bypass and terminate bins
+    cabac_header = CABAC_HEADER_W'(
+        unsigned'(LENGTH_W'(CONTEXT_BITS)) * LENGTH_W'(cabac_context_bins) +
+        LENGTH_W'(cabac_vector_bits) + (intra16 ? LENGTH_W'(1'b1) : '0) +
+        (last_mb ? unsigned'(LENGTH_W'(FLUSH_BITS)) : LENGTH_W'(1'b1)));
+
+    residual_sum <= residual;
+    header_sum   <= cabac_select ? LENGTH_W'(cabac_header) : header;
     zero_length  <= (mb_type == pav_pkg::MB_P_16X16) && skip_allowed && (cbp_pattern == '0);
   end
 
