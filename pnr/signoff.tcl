@@ -12,26 +12,39 @@ set signoff_file [open $::env(REPORTS_DIR)/signoff.txt w]
 # Routing
 # -----------------------------------------------------------------------------
 
-# A signal net with two or more pins must carry routed wire
-set signal_nets 0
+# Every net with two or more pins but the supplies must carry routed wire,
+# clock nets included
+set signal_nets   0
+set clock_nets    0
 set unrouted_nets 0
 foreach net [[ord::get_db_block] getNets] {
-  if {[$net getSigType] ne "SIGNAL"} {
+  set type [$net getSigType]
+  if {$type eq "POWER" || $type eq "GROUND"} {
     continue
   }
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
   if {$pins < 2} {
     continue
   }
-  incr signal_nets
+  if {$type eq "CLOCK"} {
+    incr clock_nets
+  } else {
+    incr signal_nets
+  }
   if {[$net getWire] eq "NULL"} {
     incr unrouted_nets
     puts "unrouted net [$net getName]"
   }
 }
 
+# A net whose wire misses one of its pins has wire all the same, so the
+# connection of every pin is checked as well
+set routed [design_is_routed -verbose]
+
 puts $signoff_file "signal_nets   $signal_nets"
+puts $signoff_file "clock_nets    $clock_nets"
 puts $signoff_file "unrouted_nets $unrouted_nets"
+puts $signoff_file "routing       [expr {$routed ? "complete" : "open"}]"
 
 # -----------------------------------------------------------------------------
 # Cells and area
@@ -68,6 +81,12 @@ puts $signoff_file [format "die_area      %.3f" $die_area]
 # Timing
 # -----------------------------------------------------------------------------
 
+# Without extraction rules, or without detailed route, the final report
+# times on estimated parasitics
+set extracted [expr {[env_var_exists_and_non_empty RCX_RULES] && !$::env(SKIP_DETAILED_ROUTE)
+                     && [file exists $::env(RESULTS_DIR)/6_final.spef]}]
+puts $signoff_file "parasitics    [expr {$extracted ? "extracted" : "estimated"}]"
+
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold  [worst_slack -min -corner $corner]
@@ -87,5 +106,11 @@ foreach corner $::env(CORNERS) {
 # Each port but the clock needs a minimum and a maximum delay, rise and fall
 set port_delays [check_setup -verbose -no_input_delay -no_output_delay]
 puts $signoff_file "port_delays   [expr {$port_delays ? "complete" : "missing"}]"
+
+# An unclocked register or an untimed endpoint has no slack, so a late path
+# through it would not show in the figures above
+set timing_checks [check_setup -verbose -no_clock -unconstrained_endpoints -multiple_clock -loops \
+                     -generated_clocks -clock_gating]
+puts $signoff_file "timing_checks [expr {$timing_checks ? "complete" : "missing"}]"
 
 close $signoff_file
