@@ -51,20 +51,36 @@ pnr_results = $(call pnr_work,$(1))/results/ihp-sg13g2/$(1)/base
 .PHONY: pnr $(addprefix pnr-,$(PNR_ALL_UNITS)) $(addprefix pnr-eq-,$(PNR_ALL_UNITS)) \
         $(addprefix pnr-unit-,$(PNR_ALL_UNITS)) pnr-sim
 
+# Units of the design, as the top-level file list names them
+PNR_DESIGN_UNITS = $(filter-out common,$(patsubst $(RTL)/pav_%.f,%,$(filter $(RTL)/pav_%.f,\
+                   $(shell sed -n 's/^-f //p' $(RTL)/pav_top.f))))
+
 # The units run side by side, each laid out and then checked, and then the
-# unit netlist and the whole design are simulated. The target fails if any
-# step did.
+# unit netlist and the whole design are simulated. A unit passes only when its
+# log holds the pass lines of its layout and of its equivalence check, so a
+# unit whose run was stopped or never started fails as well. The target fails
+# if any step did, or if a unit of the design is not in PNR_UNITS.
 pnr:
 	@mkdir -p $(PNR_BUILD)/sim
-	@rm -f $(addprefix $(PNR_BUILD)/,$(addsuffix /failed.txt,$(PNR_UNITS) sim))
-	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)); \
+	@rm -f $(addprefix $(PNR_BUILD)/,$(addsuffix /failed.txt,$(PNR_UNITS) sim) $(addsuffix .log,$(PNR_UNITS)))
+	@failed=; \
+	for unit in $(filter-out $(PNR_ALL_UNITS),$(PNR_UNITS)); do failed="$$failed unknown-unit-$$unit"; done; \
+	for unit in $(filter-out $(PNR_UNITS),$(PNR_DESIGN_UNITS)); do failed="$$failed not-laid-out-$$unit"; done; \
+	units="$(filter $(PNR_ALL_UNITS),$(PNR_UNITS))"; \
+	if [ -n "$$units" ]; then \
+	  $(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(filter $(PNR_ALL_UNITS),$(PNR_UNITS))); fi; \
 	$(MAKE) --no-print-directory pnr-sim || echo "pnr-sim" >> $(PNR_BUILD)/sim/failed.txt; \
 	$(MAKE) --no-print-directory netlist-reset || echo "netlist-reset" >> $(PNR_BUILD)/sim/failed.txt; \
 	$(MAKE) --no-print-directory netlist-top || echo "netlist-top" >> $(PNR_BUILD)/sim/failed.txt; \
 	cat $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/summary.txt) $(PNR_BUILD)/sim/summary.txt \
 	  $(NETLIST_BUILD)/reset/summary.txt $(NETLIST_BUILD)/top/summary.txt 2> /dev/null; \
-	failed=$$(cat $(foreach unit,$(PNR_UNITS) sim,$(PNR_BUILD)/$(unit)/failed.txt) 2> /dev/null | tr "\n" " "); \
-	if [ -n "$$failed" ]; then echo "FAIL pnr: $$failed"; exit 1; fi; \
+	for unit in $$units; do \
+	  if [ -f $(PNR_BUILD)/$$unit/failed.txt ]; then failed="$$failed $$(tr "\n" " " < $(PNR_BUILD)/$$unit/failed.txt)"; \
+	  elif ! grep -q "^PASS pnr-$$unit$$" $(PNR_BUILD)/$$unit.log 2> /dev/null || \
+	       ! grep -q "^PASS pnr-eq-$$unit:" $(PNR_BUILD)/$$unit.log; then failed="$$failed pnr-unit-$$unit(no result)"; fi; \
+	done; \
+	failed="$$failed $$(cat $(PNR_BUILD)/sim/failed.txt 2> /dev/null | tr "\n" " ")"; \
+	if [ -n "$$(echo $$failed)" ]; then echo "FAIL pnr: $$(echo $$failed)"; exit 1; fi; \
 	echo "PASS pnr ($(words $(PNR_UNITS)) units)"
 
 # Layout and equivalence of one unit. The equivalence check runs even after a
@@ -160,10 +176,14 @@ PNR_CELL_MODELS := $(SYN_KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v \
                    $(SYN_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
 
 # The synthesized netlist runs four-state from X, with the kit's cell models
-# and the project's SRAM models, and without timing
+# and the project's SRAM models, and without timing. A netlist older than its
+# sources fails, as it may not be the design that was laid out.
 pnr-sim:
 	@command -v $(POPPY) > /dev/null || { echo "FAIL pnr-sim: simulator missing"; exit 1; }
 	@[ -f $(SYN_BUILD)/$(PNR_SIM_UNIT)/pav_$(PNR_SIM_UNIT).v ] || { echo "FAIL pnr-sim: no netlist"; exit 1; }
+	@newer=$$(find $(call syn_sources,$(PNR_SIM_UNIT)) $(SYN_SDC) tools/synth.tcl \
+	  -newer $(SYN_BUILD)/$(PNR_SIM_UNIT)/pav_$(PNR_SIM_UNIT).v | head -1); \
+	  [ -z "$$newer" ] || { echo "FAIL pnr-sim: $$newer is newer than the netlist, synthesize again"; exit 1; }
 	@rm -rf $(PNR_SIM_DIR)
 	@mkdir -p $(PNR_SIM_DIR)
 	python3 syn/netlist_reset_tb.py $(SYN_BUILD)/$(PNR_SIM_UNIT)/pav_$(PNR_SIM_UNIT).v pav_$(PNR_SIM_UNIT) \

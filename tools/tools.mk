@@ -278,10 +278,12 @@ NETLIST_SOURCES  = $(PNR_CELL_MODELS) $(filter-out $(RTL)/lib/pav_clk_gate.sv,$(
 
 # The simulator's Verilator-style build takes the kit's cell models, UDPs
 # included. It has two states, and registers without a reset start from
-# drawn values.
+# drawn values. A netlist older than its sources fails.
 netlist-top: $(NETLIST_CASES)
 	@command -v $(POPPY) > /dev/null || { echo "FAIL netlist-top: simulator missing"; exit 1; }
 	@[ -f $(NETLIST_TOP) ] || { echo "FAIL netlist-top: no netlist, run make synth-top"; exit 1; }
+	@newer=$$(find $(call syn_sources,top) $(SYN_SDC) tools/synth.tcl -newer $(NETLIST_TOP) | head -1); \
+	  [ -z "$$newer" ] || { echo "FAIL netlist-top: $$newer is newer than the netlist, run make synth-top"; exit 1; }
 	@rm -rf $(NETLIST_BUILD)/top
 	@mkdir -p $(NETLIST_BUILD)/top
 	$(POPPY) verilate $(NETLIST_TB_FLAGS) -Mdir $(NETLIST_BUILD)/top/obj $(NETLIST_SOURCES) \
