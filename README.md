@@ -265,7 +265,7 @@ The following table gives the state of each part.
 | Rate control | fixed QP, CBR and VBR frame QP with the window raise, macroblock QP, filler, column refresh with its vector limit, the frame bit limit with the QP 51 lift and forced macroblocks, aborted pictures not counted, under CAVLC and CABAC | `make test-rc`, `make test-top-rate`, `make test-top-rc-group` |
 | Whole encoder, I and P pictures, CAVLC and CABAC, intra 4x4 | built | `make test-top-encode`, `make test-top-streams` |
 | Frame bit limit of rate control (QP lift and forced modes) | built: `Hd` from the entropy coder, the lift and forced flag in rate control, forced P_Skip and forced intra 16x16 without levels in mode decision and the transform | `make test-rc`, `make test-ec`, `make test-md`, `make test-tq`, `make test-top-rc-group` |
-| Layout of the units | `make pnr` lays out every unit side by side; ctrl, axi, wcache, ime, fme, intra, mc, dbk, ec and rc route and meet timing, the transform and mode decision fail at global route (known issues) | `make pnr` |
+| Layout of the units | `make pnr` lays out all twelve units side by side; every unit routes and meets setup and hold at both corners, and eleven routed netlists are proved equal to their RTL, the window cache's getting no answer (known issues) | `make pnr` |
 | Reference model (I and P, CAVLC and CABAC) | built | `make test-model`, `make test-model-ffmpeg`, `make test-model-ffmpeg-cabac`, `make test-model-rate` |
 
 ## Measured results
@@ -310,9 +310,9 @@ per unit in `tools/README.rst`.
 | Cycles per macroblock under CABAC at QP 0 with many flagged macroblocks, 128x96 | 360 | 3,902 (561,900 cycles for three pictures of `cabac_ipcm_rewind_qp0`, missed) | `make test-top-ipcm-group` |
 | Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 19 at the 99th percentile (default build) | `make test-wcache` |
-| Worst setup slack per unit and whole design at 96 MHz, before layout | 0 ns or more, every warning waived with its reason | every unit and the whole design meet it, and the warning checks of the units and the whole design pass. The smallest margins are 0.006 ns (intra search), 0.02 ns (mode decision and deblocking), 0.03 ns (integer search and transform); the whole design meets it by 0.12 ns. Per unit in `tools/README.rst`, from the unit targets and `make synth-top` (the target `make synth` as one run was not run on the final tree) | `make synth-UNIT`, `make synth-top` |
-| Layouts at 96 MHz, slow and fast corners | every net routed, no router DRC violation, setup and hold slack 0 or more | ten units pass: ctrl, axi, wcache, ime, fme, intra, mc, dbk, ec and rc, all of the final RTL (smallest setup slack 0.860 ns in ec at the slow corner, smallest hold slack 0.044 ns in wcache at the fast corner). The transform and mode decision fail at global route (known issues) | `make pnr-UNIT` |
-| Routed netlist equal to its RTL | every unit | ctrl, axi, wcache, fme, mc, dbk, ec and rc proved equal from reset; ime and intra gave no answer in 1,800 s; tq and md have no routed netlist | `make pnr-eq-UNIT` |
+| Worst setup slack per unit and whole design at 96 MHz, before layout | 0 ns or more, every warning waived with its reason | every unit and the whole design meet it, and the warning checks of the units and the whole design pass. The smallest margins are 0.006 ns (intra search), 0.02 ns (mode decision and deblocking), 0.03 ns (integer search); the whole design meets it by 0.26 ns. Per unit in `tools/README.rst` | `make synth` |
+| Layouts at 96 MHz, slow and fast corners | every net routed, no router DRC violation, setup and hold slack 0 or more | all twelve units pass, from one run of `make pnr` after `make synth` on a clean checkout (smallest setup slack 0.169 ns in the transform at the slow corner, smallest hold slack 0.074 ns in the window cache at the fast corner) | `make pnr` |
+| Routed netlist equal to its RTL | every unit | eleven of twelve proved equal from reset in the same run, the slowest in 611 s (transform); the window cache gave no answer in 1,800 s (missed) | `make pnr` |
 | Top-level encode on the synthesized whole-design netlist | bit for bit with the model | `model_match` (CAVLC, 80x56, four pictures) and `cabac_encode_ipcm_128x96` (CABAC, two pictures) pass on the final RTL | `make netlist-top` |
 | Whole synthesized design started from X | every control output known after reset | 11 of 11 on the final RTL | `make netlist-reset` |
 | Power at 96 MHz, typical corner, synthesized netlist without wires or clock tree, activity of top-level runs | none (judged after correctness) | 354.5 mW on the moving 640x360 P pictures (fractional search 142.2, integer search 67.9, intra search 35.5, window cache 31.4), 96.0 mW on the static scene, on the final RTL | `make power` |
@@ -405,31 +405,41 @@ Each line gives an open point and its reason.
     cabac_init_idc 1 and 2 are checked by `make test-model` and by a
     comparison with a second listing of the standard's tables, not by a
     decoder.
-12. Layout (`make pnr`): the transform and mode decision fail global route
-    in the channel under the lowest SRAM macro of their right macro column,
-    whose pins lie on the bottom edge (506 nets over 377 tracks in the
-    transform, 901 over 414 in mode decision with its 3,247 ports). Each has
-    failed at every run. The ten other units route with positive setup and
-    hold slack at both corners, the window cache with the smallest hold
-    margin (0.044 ns at the fast corner). `make pnr` therefore fails.
-13. Equivalence of the layouts: the routed netlists of ctrl, axi, wcache,
-    fme, mc, dbk, ec and rc are proved equal to their RTL from reset, with
-    the checker free to choose the RTL's power-up state and the registers
-    without reset. Those of ime and intra gave no answer within 1,800 s and
-    count as failures. The proofs were not split into submodules.
+12. Equivalence of the window cache's layout: its routed netlist gives no
+    answer within the checker's budget of 1,800 s, so `make pnr` fails. Its
+    floorplan netlist is proved equal in 8 minutes, and the proof stops
+    deciding once the port buffers of global placement are in. A layout
+    without port buffers and one without timing-driven placement met timing,
+    and their proofs got no answer either. A run with 7,200 s on an earlier
+    layout had no answer after 5,500 s (`tools/README.rst`, section 7.2).
+    The other eleven units route, meet setup and hold at both corners and are
+    proved equal to their RTL in the same run of `make pnr`.
+13. The equivalence proofs of the layouts start both designs from two cycles
+    of reset, with the registers free and the RTL's power-up state and its
+    registers without reset picked by the checker, so the claim is weaker
+    than one from every power-up. The proofs were not split into
+    submodules. The checker runs under its own wall budget only, with no
+    outer time limit in the make target. The reset of the netlists from X
+    counts only outputs of one bit as control outputs, and wider outputs
+    with unknown bits are listed without failing. The synthesis parameters of
+    each unit's layout were not compared with those that the top level
+    passes to it. The top module holds only the unit instances and their
+    wiring, so it has no layout of its own.
 14. The power figures leave out wires, the clock tree and glitches. The
-    routed figures of the ten routed units (`make power-routed`) take
+    routed figures of the ten units that routed before the last layout changes (`make power-routed`, not run again since) take
     default activity on the units' inputs, which overstates the static scene
     for the window cache, deblocking and the AXI engine. The control unit has
     no clock gate and takes 25.1 mW routed on the moving and on the static
     scene.
 15. The setup margins of synthesis at 96 MHz are small (0.006 ns for the
-    intra search, 0.02 ns for mode decision and deblocking, 0.12 ns for the
-    whole design), and no path was pipelined. The layouts, which have wires,
-    met the clock in every unit that routed. The warning check of the CABAC
-    binarizer synthesized alone (`make synth-ec_cabac_bin`, outside `make
-    synth`) fails on 6 constant bits against the 5 of its waiver, which were
-    not traced.
+    intra search, 0.02 ns for mode decision and deblocking, 0.26 ns for the
+    whole design), and the only path pipelined for it is the transform's
+    length estimate. In the layouts the smallest setup slack is 0.169 ns
+    (transform, slow corner), and the deblocking filter lost 0.61 ns of
+    slack to the timing repair setting that keeps the synthesized logic. The
+    warning check of the CABAC binarizer synthesized alone (`make
+    synth-ec_cabac_bin`, outside `make synth`) fails on 6 constant bits
+    against the 5 of its waiver, which were not traced.
 16. No assertion checks that every AXI read of a frame has returned when the
     frame ends. The sequencer waits for write responses only and captures
     errors only while a frame runs, so an error on a read still outstanding
