@@ -426,9 +426,10 @@ Each line gives an open point and its reason.
     passes to it. The top module holds only the unit instances and their
     wiring, so it has no layout of its own.
 14. The power figures leave out wires, the clock tree and glitches. The
-    routed figures of the ten units that routed before the last layout changes (`make power-routed`, not run again since) take
-    default activity on the units' inputs, which overstates the static scene
-    for the window cache, deblocking and the AXI engine. The control unit has
+    routed figures of the ten units that routed before the last layout
+    changes (`make power-routed`, not run again since) take default activity
+    on the units' inputs, which overstates the static scene for the window
+    cache, deblocking and the AXI engine. The control unit has
     no clock gate and takes 25.1 mW routed on the moving and on the static
     scene.
 15. The setup margins of synthesis at 96 MHz are small (0.006 ns for the
