@@ -410,8 +410,9 @@ Each line gives an open point and its reason.
     floorplan netlist is proved equal in 8 minutes, and the proof stops
     deciding once the port buffers of global placement are in. A layout
     without port buffers and one without timing-driven placement met timing,
-    and their proofs got no answer either. A run with 7,200 s on an earlier
-    layout had no answer after 5,500 s (`tools/README.rst`, section 7.2).
+    and their proofs got no answer either. A run with a budget of 7,200 s on an
+    earlier layout gave no answer after 5,681 s (`tools/README.rst`,
+    section 7.2).
     The other eleven units route, meet setup and hold at both corners and are
     proved equal to their RTL in the same run of `make pnr`.
 13. The equivalence proofs of the layouts start both designs from two cycles
