@@ -513,8 +513,8 @@ Each line gives an open point and its reason.
 24. `make check` from a clean clone took 21 min 31 s on 8 cores
     (`.ci/run`), and 41 min 43 s in its last run, on the tree with the
     transform length fix, for a reason that was not traced. Both miss the
-    aim of ten minutes for lint, test and elab. The top-level groups take most of it, among them the acceptance case of 60
-    pictures and `make test-top-measure`, which run about ten minutes each.
+    aim of ten minutes for lint, test and elab. The top-level groups take
+    most of it, among them the acceptance case of 60 pictures and `make test-top-measure`, which run about ten minutes each.
 25. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
 26. IDR pictures under CABAC miss the cycle budget of 360 per macroblock at
