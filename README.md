@@ -315,7 +315,7 @@ per unit in `tools/README.rst`.
 | Routed netlist equal to its RTL | every unit | eleven of twelve proved equal from reset in the same run, the slowest in 611 s (transform); the window cache gave no answer in 1,800 s (missed) | `make pnr` |
 | Top-level encode on the synthesized whole-design netlist | bit for bit with the model | `model_match` (CAVLC, 80x56, four pictures) and `cabac_encode_ipcm_128x96` (CABAC, two pictures) pass on the final RTL | `make netlist-top` |
 | Whole synthesized design started from X | every control output known after reset | 11 of 11 on the final RTL | `make netlist-reset` |
-| Power at 96 MHz, typical corner, synthesized netlist without wires or clock tree, activity of top-level runs | none (judged after correctness) | 354.5 mW on the moving 640x360 P pictures (fractional search 142.2, integer search 67.9, intra search 35.5, window cache 31.4), 96.0 mW on the static scene, on the final RTL | `make power` |
+| Power at 96 MHz, typical corner, synthesized netlist without wires or clock tree, activity of top-level runs | none (judged after correctness) | 353.1 mW on the moving 640x360 P pictures (fractional search 141.6, integer search 66.9, intra search 35.9, window cache 31.3), 96.0 mW on the static scene, on the RTL of `7fcc08c` | `make power` |
 | Lint warnings, Verilator `-Wall` and slang `-Weverything` with the waived classes of the Makefile, four builds | none | none | `make lint` |
 | Line and branch coverage of `rtl/` | 90% | 98.8% of lines, 98.0% of branches, 94 cover points of 11 checkers hit, over every test of `make test` | `make coverage` |
 | Acceptance case: one-second CBR windows after the first ten pictures, design, 60 pictures of a 320x240 pan at 500 kbit/s and 30 pictures per second | ±5%, no CPB overflow or underflow | -2.22% worst, 21 windows, none outside, bit for bit with the model, decoded by ffmpeg to the reconstruction, no CPB overflow or underflow | `make test-top-rc-accept` |
