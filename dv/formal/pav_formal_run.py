@@ -88,7 +88,9 @@ def main():
             except subprocess.TimeoutExpired:
                 status = "TIMEOUT"
             seconds = time.time() - start
-            kind = "unbounded (k-induction)" if mode == "prove" else "bounded"
+            engines = " ".join(config.get("engines", []))
+            method = "PDR" if "pdr" in engines.split() else "k-induction"
+            kind = "unbounded (%s)" % method if mode == "prove" else "bounded"
             rows.append((label, mode, depth, kind, status, seconds))
             print("%-22s %-6s depth %-4s %-24s %-8s %6.0f s" % rows[-1], flush=True)
 
