@@ -238,8 +238,7 @@ $(addprefix synth-,$(SYN_UNITS) $(SYN_EXTRA_UNITS) $(SYN_WHOLE)): synth-%:
 	@grep "FLOW-04[026]" $(SYN_BUILD)/$*/synth.log
 	@sh tools/synth_warnings.sh $(SYN_BUILD)/$*/synth.log $* $(SYN_WAIVERS)
 
-# The CABAC coder on its own, read with the entropy coder's sources, while the
-# entropy coder does not instantiate it yet
+# The CABAC coder on its own, read with the entropy coder's sources
 .PHONY: synth-ec-cabac
 synth-ec-cabac:
 	@rm -rf $(SYN_BUILD)/ec_cabac
