@@ -286,6 +286,12 @@ given there. The synthesis figures
 are for the IHP SG13G2 slow corner (1.08 V, 125 C) at 96 MHz and are listed
 per unit in `tools/README.rst`.
 
+The rows whose make target is part of `make check` give the figures of one
+run of `.ci/run` on a clean clone of `92b75b9`. The synthesis, layout and
+netlist rows come from `make synth` and `make pnr` on `30b14ac`, and the
+power and model rows from runs on `7fcc08c`. The RTL of these three trees
+is the same.
+
 | Measure | Target | Result | Make target |
 |---|---|---|---|
 | Cycles per macroblock, P frames of 640x360 at 60-cycle latency | 360 | 338.9 cycles under CAVLC, 338.4 under CABAC (the sequence has no macroblock flagged for the I_PCM check) | `make test-top-measure` |
@@ -299,22 +305,22 @@ per unit in `tools/README.rst`.
 | Search, intra and transform enables on a static scene | 20% of cycles each | integer search 18.7%, fractional search 0.0%, intra search 0.8%, transform 19.6% | `make test-top-measure` |
 | Integer search, S1 | 320 cycles | 188 cycles at 1 to 2 cycle window latency, 318 at the window cache profile under bank contention | `make test-ime` |
 | Fractional search, S2 | 340 cycles | 290 cycles at 6-cycle window latency, 331 with port stalls | `make test-fme` |
-| Intra search with intra 4x4, S2 | 340 cycles | 306 cycles at 1-cycle ports, 310 at 1 to 2 cycles with 10% stalls, 385 with up to 92% stalls | `make test-intra` |
+| Intra search with intra 4x4, S2 | 340 cycles | 306 cycles at 1-cycle ports and 310 at 1 to 2 cycles with 10% stalls (worst of seeds 1 and 7), 585 at the worst of 30%, 60% and 92% stalls | `make test-intra` |
 | Transform and reconstruction, S3 | 340 cycles | 296 (intra 4x4, also with CAVLC I_PCM re-coding or CABAC PCM words), 215 (intra 16x16), 171 (inter), at QP 0 to 3 | `make test-tq` |
 | Motion compensation, S3 | inside 340 cycles | 87 cycles from decision to done | `make test-mc` |
 | Deblocking, S4 | 300 cycles | 255 cycles | `make test-dbk` |
 | CABAC coder rate without output stalls | one bin per cycle | 20,000 bins in 20,000 cycles | `make test-ec-cabac` |
-| CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.6 cycles per macroblock, without stalls | `make test-ec-cabac-bin` |
-| CABAC I_PCM macroblocks, pcmpatch_128x96 at QP 26 (three pictures) | none | 0, 0 and 0 with the exact check (9, 10 and 10 with the bound of six bits per context-coded bin) | `pav_model_cli --report`, built by `make test-model-ffmpeg` |
-| CABAC rewinds to I_PCM at QP 0, design | none | 13, 11 and 11 per picture (`cabac_ipcm_rewind_qp0`), 22 per picture with IPCM_LIMIT 1900, bit for bit with the model | `make test-top-ipcm-group` |
+| CABAC binarizer rate | one bin per cycle | one bin or element per cycle plus 2.7 cycles per macroblock on the default build and 2.6 on the 352-wide build, without stalls | `make test-ec-cabac-bin` |
+| CABAC I_PCM macroblocks, pcmpatch_128x96 at QP 26 (three pictures) | none | 0, 0 and 0 with the exact check, of 9, 10 and 10 macroblocks flagged by the bound of six bits per context-coded bin, with the options of the default build | `pav_model_cli --report`, built by `make test-model-ffmpeg` |
+| CABAC rewinds to I_PCM at QP 0, design | none | 12, 11 and 11 per picture (`cabac_ipcm_rewind_qp0`), 21 per picture with IPCM_LIMIT 1900, bit for bit with the model | `make test-top-ipcm-group` |
 | Cycles per macroblock under CABAC at QP 0 with many flagged macroblocks, 128x96 | 360 | 3,902 (561,900 cycles for three pictures of `cabac_ipcm_rewind_qp0`, missed) | `make test-top-ipcm-group` |
-| Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 2,112 bytes for full-height columns, 1,792 measured at 1920x144 | `make test-wcache` |
+| Reference reads per macroblock at ±64x±32, unit | 2,304 bytes | 1,792 bytes measured at 1920x144 and at 640x144 (2,112 by the window geometry of 16x88 luma and 16x44 chroma per column, not measured) | `make test-wcache` |
 | Window read latency of the integer search port, every reader at full rate | none | 7 cycles median, 11 at the 90th and 19 at the 99th percentile (default build) | `make test-wcache` |
 | Worst setup slack per unit and whole design at 96 MHz, before layout | 0 ns or more, every warning waived with its reason | every unit and the whole design meet it, and the warning checks of the units and the whole design pass. The smallest margins are 0.006 ns (intra search), 0.02 ns (mode decision and deblocking), 0.03 ns (integer search); the whole design meets it by 0.26 ns. Per unit in `tools/README.rst` | `make synth` |
-| Layouts at 96 MHz, slow and fast corners | every net routed, no router DRC violation, setup and hold slack 0 or more | all twelve units pass, from one run of `make pnr` after `make synth` on a clean checkout (smallest setup slack 0.169 ns in the transform at the slow corner, smallest hold slack 0.074 ns in the window cache at the fast corner) | `make pnr` |
+| Layouts at 96 MHz, slow and fast corners | every net routed, no router DRC violation, setup and hold slack 0 or more | all twelve layouts meet these limits, from one run of `make pnr` after `make synth` on a clean checkout (smallest setup slack 0.169 ns in the transform at the slow corner, smallest hold slack 0.074 ns in the window cache at the fast corner) | `make pnr` |
 | Routed netlist equal to its RTL | every unit | eleven of twelve proved equal from reset in the same run, the slowest in 611 s (transform); the window cache gave no answer in 1,800 s (missed) | `make pnr` |
-| Top-level encode on the synthesized whole-design netlist | bit for bit with the model | `model_match` (CAVLC, 80x56, four pictures) and `cabac_encode_ipcm_128x96` (CABAC, two pictures) pass on the final RTL | `make netlist-top` |
-| Whole synthesized design started from X | every control output known after reset | 11 of 11 on the final RTL | `make netlist-reset` |
+| Top-level encode on the synthesized whole-design netlist | bit for bit with the model | `model_match` (CAVLC, 80x56, four pictures) and `cabac_encode_ipcm_128x96` (CABAC, two pictures) pass | `make netlist-top` |
+| Whole synthesized design started from X | every control output known after reset | 11 of 11 | `make netlist-reset` |
 | Power at 96 MHz, typical corner, synthesized netlist without wires or clock tree, activity of top-level runs | none (judged after correctness) | 353.1 mW on the moving 640x360 P pictures (fractional search 141.6, integer search 66.9, intra search 35.9, window cache 31.3), 96.0 mW on the static scene, on the RTL of `7fcc08c` | `make power` |
 | Lint warnings, Verilator `-Wall` and slang `-Weverything` with the waived classes of the Makefile, four builds | none | none | `make lint` |
 | Line and branch coverage of `rtl/` | 90% | 98.8% of lines, 98.0% of branches, 94 cover points of 11 checkers hit, over every test of `make test` | `make coverage` |
@@ -322,19 +328,18 @@ per unit in `tools/README.rst`.
 | One-second CBR windows from picture 10 on, design, 320x240 pan at 170 kbit/s and 10 pictures per second | ±5% | -3.12% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rate` |
 | One-second CBR windows from picture 10 on, design, CABAC, 128x96 pan at 100 kbit/s and 10 pictures per second | ±5% | -2.53% worst, bit for bit with the model, no CPB overflow or underflow | `make test-top-rc-group` |
 | One-second CBR windows after the first ten pictures, model, 320x240 pan at 500 kbit/s | ±5% | +2.07% worst (CAVLC), -3.12% (CABAC), no macroblock forced, no CPB overflow or underflow | `make test-model-rate` |
-| Formal proofs | every proof passes | 7 of 7 pass, 5 unbounded (k-induction or PDR) and 2 bounded (depths in the test plan) | `make formal` |
+| Formal proofs | every proof passes | 7 of 7 pass: 4 unbounded by k-induction, 1 unbounded by PDR and 2 bounded (depths in the test plan) | `make formal` |
 | Mutant rows killed by their tests or proved equivalent | every row, at most two waived | 140 rows: 125 killed by their tests, 1 by its further test (M50), 14 proved equivalent, none waived, none known | `make mutants` |
-| Wall time of `make check` from a clean clone, 8 cores | 10 minutes for lint, test and elab, half an hour with coverage, formal and mutants | 21 min 31 s for `.ci/run` on a clean clone with an empty compiler cache and an empty HOME, its package step included with the packages already present (lint on 4 builds, test with 28 targets, elab on 4 builds, coverage, 140 mutant rows with 14 proofs, 7 formal proofs). The half-hour aim is met, and the ten-minute aim for lint, test and elab is missed (known issues) | `.ci/run` |
+| Wall time of `make check` from a clean clone, 8 cores | 10 minutes for lint, test and elab, half an hour with coverage, formal and mutants | 43 min 32 s for `.ci/run` on a clean clone of `92b75b9` with an empty compiler cache and an empty HOME, its package step included with the packages already present (lint on 4 builds, test with 28 targets, elab on 4 builds, coverage, 140 mutant rows with 14 proofs, 7 formal proofs), and 21 min 23 s for lint, test and elab alone (`make -j8 --keep-going --output-sync=target lint test elab` on a clean clone of `7fcc08c`). Both aims are missed (known issue 24) | `.ci/run` |
 
 ## Known issues
 
 Each line gives an open point and its reason.
 
 1. `make test-top-rc-long` (VBR, CABAC and the two scene cuts, 60 pictures
-   at 320x240) is not part of `make check`, because each case takes 14 to 22
-   minutes on the build without coverage. Its five cases passed bit for bit
-   with the model on the final rate control, with no CPB error, on the tree
-   before the exact I_PCM check was merged, and were not run again after. The CAVLC CBR
+   at 320x240) is not part of `make check`, because of its run time: the
+   target takes 23 min on the build without coverage. Its five cases pass
+   against the model, with no CPB error, on `7fcc08c`. The CAVLC CBR
    acceptance case runs in `make check` (`make test-top-rc-accept`).
 2. The exact CABAC I_PCM check codes a flagged macroblock as a trial up to
    its verdict before its real coding, and S3 waits for every verdict, even
@@ -342,18 +347,19 @@ Each line gives an open point and its reason.
    macroblocks a picture takes about 3,900 cycles per macroblock against the
    target of 360 (`cabac_ipcm_rewind_qp0`, `make test-top-ipcm-group`). On
    the noise pictures of `make test-top-measure` every macroblock is flagged
-   and none becomes I_PCM, the verdict comes at about 90% of the bins, and
-   the trial adds 2,210 to 2,551 cycles per macroblock to the 2,500 to 2,820
-   bins of the coding. The natural sequences of that target flag no
-   macroblock at the reset QPs, so the cost at mid QP on natural content is
-   not measured. Shortening the trial was not tried.
-3. The earlier figure of 529 I_PCM macroblocks of 920 in the CABAC IDR
-   picture of rotate_640x360 at QP 26 with the bound of six bits per
-   context-coded bin was not reproduced: the model at the bound gives no
-   I_PCM macroblock there. The change shows on `pcmpatch_128x96` at QP 26,
-   whose pictures had 9, 10 and 10 I_PCM macroblocks with the bound and have
-   none with the exact check (`pav_model_cli --report`, built by `make
-   test-model-ffmpeg`).
+   and none becomes I_PCM, and the entropy stage takes 2,228 to 2,570
+   cycles per macroblock on top of the 2,500 to 2,818 bins of the coding.
+   The natural sequences of that target flag no macroblock at the reset
+   QPs, so the cost at mid QP on natural content is not measured.
+   Shortening the trial was not tried.
+3. The exact check changes the coding only where the bound of six bits per
+   context-coded bin flags a macroblock whose exact length fits. With the
+   options of the default build the bound flags no macroblock of the CABAC
+   IDR picture of rotate_640x360 at QP 26 (142 without the intra 4x4
+   search, none of which becomes I_PCM), so the natural sequences do not
+   show the change. On `pcmpatch_128x96` at QP 26 the bound flags 9, 10 and
+   10 macroblocks, and the exact check codes every one of them normally
+   (`pav_model_cli --report`, built by `make test-model-ffmpeg`).
 4. The early normal verdict of the I_PCM check is not visible at the ports
    and is checked only by the entropy coder's testbench (`make test-ec`,
    `make test-ec-cabac`). It relies on the bound of mode decision counting
@@ -376,9 +382,9 @@ Each line gives an open point and its reason.
    of the ±5% band, because no later target can change them. The window
    raise of the frame QP then brings the window back as fast as the QP
    limits allow: +55.82% worst with 20 of 21 windows out for a detailed
-   scene after a static one (+64.16% before the raise), and +26.15% with 8
-   of 21 out at a cut between detailed scenes (+26.36% and 10 before), both
-   at 300 kbit/s on the design and the model (`make test-top-rc-long`). A
+   scene after a static one, and +26.15% with 8 of 21 out at a cut between
+   detailed scenes, both at 300 kbit/s on the design and the model (`make
+   test-top-rc-long`). A
    hard limit from the band is not used, because the frame bit limit's
    reserve exceeds 5% of the rate at low rates and would force ordinary
    pictures (design review finding R18).
@@ -438,10 +444,7 @@ Each line gives an open point and its reason.
     whole design), and the only path pipelined for it is the transform's
     length estimate. In the layouts the smallest setup slack is 0.169 ns
     (transform, slow corner), and the deblocking filter lost 0.61 ns of
-    slack to the timing repair setting that keeps the synthesized logic. The
-    warning check of the CABAC binarizer synthesized alone (`make
-    synth-ec_cabac_bin`, outside `make synth`) fails on 6 constant bits
-    against the 5 of its waiver, which were not traced.
+    slack to the timing repair setting that keeps the synthesized logic.
 16. No assertion checks that every AXI read of a frame has returned when the
     frame ends. The sequencer waits for write responses only and captures
     errors only while a frame runs, so an error on a read still outstanding
@@ -503,46 +506,45 @@ Each line gives an open point and its reason.
     `dv/mutants/README.rst` lists these rows, the renumbering at merges and
     the 35 rows that were written by hand rather than drawn.
 22. The sequence, intra 4x4, CABAC, I_PCM and rate groups of the top level
-    run at seed 1 in `make check`. The I_PCM group also passed at seeds 2
-    and 3 outside it.
+    run at seed 1 in `make check`. The I_PCM group also passes at seeds 2
+    and 3 outside it (`make test-top-seeds SEEDS="2 3" SELECT="--group
+    ipcm"`).
 23. The testbench of `make test-rc` computes the size per macroblock in a
     32-bit integer, which overflows for a picture of one macroblock at bit
     rates near 2^32, so its one-macroblock pictures use a fixed
     configuration. `make test-4state-top` was not run after the testbench
     builds gained the coverage options.
-24. `make check` from a clean clone took 21 min 31 s on 8 cores
-    (`.ci/run`), and 41 min 43 s in its last run, on the tree with the
-    transform length fix, for a reason that was not traced. Both miss the
-    aim of ten minutes for lint, test and elab. The top-level groups take
-    most of it, among them the acceptance case of 60 pictures and `make test-top-measure`, which run about ten minutes each.
+24. `make check` from a clean clone takes 43 min 32 s on 8 cores
+    (`.ci/run`), against the half-hour aim for CI with coverage, formal and
+    mutants, and lint, test and elab alone take 21 min 23 s, against the
+    ten-minute aim. Both aims are missed. The time of each target was not
+    measured.
 25. The entropy coder's coefficient store uses two-port macros at 38% of
     their depth, because the RAM wrapper does not tile below 256 words.
 26. IDR pictures under CABAC miss the cycle budget of 360 per macroblock at
     the reset QPs: 488.5 for rotate_640x360 with 470.0 bins per macroblock
     and 539.7 for pan_320x176 with 517.1 (`make test-top-measure`). The
     coder takes one bin per cycle, so a picture whose macroblocks average
-    more than 360 bins cannot meet the budget. About 12 to 17 cycles per
-    macroblock of fixed cost come on top of the bins.
+    more than 360 bins cannot meet the budget. In both pictures the entropy
+    stage takes 16.0 cycles per macroblock more than the bins.
 27. Pictures of noise under CABAC miss the budget by far: 5,489.7 cycles per
     macroblock for the IDR picture and 4,864.2 and 4,942.8 for the P pictures
-    of noise_64x48 (`make test-top-measure`), with 2,500 to 2,820 bins per
+    of noise_64x48 (`make test-top-measure`), with 2,500 to 2,818 bins per
     macroblock and the trial of known issue 2 on every macroblock.
 28. P pictures of noise under CAVLC miss the budget: 495.1 and 488.0 cycles
     per macroblock for noise_176x144 on the default build (`make
-    test-top-measure`), and about 436 on the build with MAX_WIDTH 352,
-    SEARCH_RANGE_X 32 and AXI_DATA_WIDTH 64 (measured on a build that no make
-    target makes). Every macroblock is searched, the integer search takes
-    about 380 cycles per macroblock, and the integer and fractional search
-    share the window cache and the two-entry hand-over between them, so S2
-    waits about 157 cycles per macroblock on S1. One attempt was made, on
-    the entropy coder, whose CAVLC walk now takes two coefficients per cycle
-    (the noise IDR picture went from 441.9 to 305.2 and the P pictures from
-    555 to about 490). The window cache and integer search were not changed.
-29. The cycle figures are per picture. On the P pictures of the natural
-    sequences the integer search averages about 180 cycles per macroblock
-    because most macroblocks skip early, while a searched macroblock takes
-    about 380, so single macroblocks can exceed 360 in S1 where the picture
-    meets the budget. Per-macroblock stage times are not measured.
+    test-top-measure`). The other builds are not measured on them. Every
+    macroblock is searched, the integer search takes about 380 cycles per
+    macroblock, and the integer and fractional search share the window cache
+    and the two-entry hand-over between them, so S2 waits about 157 cycles
+    per macroblock on S1. The window cache and the integer search were not
+    changed for this budget.
+29. The cycle figures are per picture. On the P pictures of
+    rotate_640x360 the integer search averages about 208 cycles per
+    macroblock from start to done, and on the noise P pictures, where every
+    macroblock is searched, about 380, so single macroblocks can exceed 360
+    in S1 where the picture meets the budget. Per-macroblock stage times are
+    not measured.
 30. `measure_cycles_per_macroblock` and `measure_cabac_entropy_cycles` keep
     their earlier timing (write responses after 0 to 20 cycles, time taken
     from the polled status record), while the per-picture cases of `make
